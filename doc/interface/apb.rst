@@ -1,0 +1,181 @@
+Firmware registers (APB)
+------------------------
+
+Firmware reaches the block through a 32-bit APB slave with a 16-bit byte
+address. Every register is a 32-bit word. ``PSTRB`` other than 1111b is
+treated as 1111b. An access to an unmapped offset completes with
+``PSLVERR`` and reads zero. ``PREADY`` may be held low for several cycles
+while the register's owner answers, and is low while the instance is not in
+its run state (see Power).
+
+==============  ====================================================
+Window          Contents
+==============  ====================================================
+0x0000-0x00FF   Global: events, slot pool, arbitration, coalescing,
+                power settings
+0x0100-0x01FF   Controller sequencer and Abort slots
+0x0200-0x03FF   Per-vector interrupt settings
+0x0400-0x05FF   Namespace table
+0x0800-0x0FFF   Admin mailbox
+0x4000-0x7FFF   Queue tables
+==============  ====================================================
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+=======  ============  ======  =======  ===============================================
+Offset   Name          Access  Reset    Fields
+=======  ============  ======  =======  ===============================================
+0x000    ID            RO      0x544E0100
+0x004    EVT_STATUS    W1C     0        One bit per event, see below
+0x008    EVT_ENABLE    RW      0        ``fw_irq_o`` = OR of EVT_STATUS & EVT_ENABLE
+0x00C    DBERR_INFO    RO      0        Value [15:0], QID [23:16], CQ [24],
+                                        reason [26:25] of the first invalid doorbell
+                                        since EVT_STATUS bit 0 was last cleared
+0x010    SLOT_BASE_LO  RW      0        Buffer address of slot 0, bits [31:12]
+                                        (bits [11:0] read as zero)
+0x014    SLOT_BASE_HI  RW      0        Buffer address bits [39:32] in [7:0]
+0x018    SLOT_COUNT    RW      128      Slots in the pool, 1 to 128. Written only
+                                        while CSTS.RDY is 0.
+0x01C    ARB           RW      0        AB [2:0], LPW [15:8], MPW [23:16],
+                                        HPW [31:24], as the Arbitration feature
+0x020    COAL          RW      0        THR [7:0], TIME [15:8], as the Interrupt
+                                        Coalescing feature
+0x024    COAL_TICK     RW      48000    Clock cycles in one 100 us coalescing tick
+0x028    PWR           RW      see      HYST [3:0] (reset 2), IDLE_THR [31:16]
+                                        (reset 256)
+0x02C    CSTS_VIEW     RO      0        Copy of CSTS
+0x030    CC_VIEW       RO      0        Copy of CC
+=======  ============  ======  =======  ===============================================
+
+EVT_STATUS bits: 0 invalid doorbell, 1 admin command queued in the mailbox,
+2 firmware transfer done, 3 SQE read error, 4 host write error, 5 stray AXI
+response, 6 controller enabled, 7 reset or FLR quiet (waiting for the
+acknowledge), 8 shutdown quiet (waiting for the acknowledge), 9 Abort slot
+closed. Bits 3 and 4 also set CSTS.CFS.
+
+Sequencer and Abort slots
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=========  ============  ======  ==============================================
+Offset     Name          Access  Fields
+=========  ============  ======  ==============================================
+0x100      CTL_STATUS    RO      State [3:0], reset waits for acknowledge [4],
+                                 shutdown waits for acknowledge [5]
+0x104      CTL_ACK       WO      Write 1 to [0] to acknowledge a reset or FLR,
+                                 to [1] to acknowledge a shutdown
+0x108      CTL_FATAL     WO      Write 1 to [0] to set CSTS.CFS
+0x110+16n  ABORT_CTRL n  RW      Write: arm [0], release [1]. Read: armed [0],
+                                 closed [1], aborted [2]
+0x114+16n  ABORT_ID n    RW      CID [15:0], SQID [23:16]
+=========  ============  ======  ==============================================
+
+An Abort slot is armed with the SQID and CID in ABORT_ID. Arming records the
+current fetch sequence number and the number of I/O commands that have been
+fetched but have not yet sent their completion request. Only those commands
+can match. A matching command completes with Command Abort Requested when it
+is decoded, or before its next chunk is dispatched, after its dispatched
+chunks have finished. The slot closes as aborted on a match, and as not
+aborted when the matching command completes normally or the count of earlier
+commands reaches zero. Closing raises event 9. Firmware reads the outcome and
+writes release before arming the slot again. Aborts of admin commands are
+resolved by firmware, which holds them.
+
+Per-vector interrupt settings
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+==========  ==========  ======  ===========================================
+Offset      Name        Access  Fields
+==========  ==========  ======  ===========================================
+0x200+4k    VEC_CD k    RW      Coalescing disable for vectors 32k to 32k+31,
+                                k = 0 to 4. Reset 0.
+==========  ==========  ======  ===========================================
+
+The admin vector (0) never coalesces.
+
+Namespace table
+~~~~~~~~~~~~~~~
+
+Entry ``n`` describes NSID ``n + 1`` and sits at ``0x400 + 16n``.
+
+======  ===========  ======  ================================================
+Offset  Name         Access  Fields
+======  ===========  ======  ================================================
++0x0    NS_SIZE_LO   RW      Size in logical blocks, bits [31:0]
++0x4    NS_SIZE_HI   RW      Size in logical blocks, bits [63:32]
++0x8    NS_CFG       RW      Active [0], 4 KiB blocks [1] (0 means 512-byte
+                             blocks)
+======  ===========  ======  ================================================
+
+Every entry is inactive after rst_ni and FLR. A controller reset keeps the
+table.
+
+Admin mailbox
+~~~~~~~~~~~~~
+
+Admin commands other than Create I/O SQ and Create I/O CQ are queued for
+firmware by tag. Firmware reads the SQE through a window, moves data with
+transfer requests and finishes with a completion request.
+
+=========  ============  ======  ===============================================
+Offset     Name          Access  Fields
+=========  ============  ======  ===============================================
+0x800      MB_POP        RO      Valid [31], tag [9:0] of the oldest queued
+                                 admin command. A read with valid set removes it.
+0x804      MB_SEL        RW      Tag [9:0] whose SQE the window shows
+0x808      MB_HOLD       WO      Tag [9:0], hold [31]. Hold 1 marks a tag that
+                                 waits for an asynchronous event, 0 unmarks it.
+0x80C      MB_STATUS     RO      Queued commands [10:0], held tags [26:16],
+                                 transfer queue full [31]
+0x810      XFER_ADDR_LO  RW      Buffer address [31:0]
+0x814      XFER_ADDR_HI  RW      Buffer address [39:32] in [7:0]
+0x818      XFER_OFFSET   RW      Transfer offset in bytes [21:0], a multiple of 4
+0x81C      XFER_CTRL     WO      Tag [9:0], length in bytes [25:13] (4 to 4096,
+                                 a multiple of 4), host to controller [31].
+                                 Writing queues the request.
+0x820      XFER_DONE     RO      Valid [31], error [30], tag [9:0]. A read with
+                                 valid set removes the oldest done event.
+0x824      CPL_DW0       RW      DW0 of the next completion request
+0x828      CPL_CTRL      WO      Tag [9:0], status [31:17] in the CQE DW3
+                                 layout. Writing queues the completion request.
+0x840+4i   SQE i         RO      Dword i (0 to 15) of the SQE of tag MB_SEL
+=========  ============  ======  ===============================================
+
+A transfer request moves ``length`` bytes between the buffer address and the
+host pages described by the command's PRP1 and PRP2, starting at the given
+offset into the command's data. It must not cross a 4 KiB boundary of
+transfer offset. Each request gets one done event, in request order. A
+completion request is held until every transfer of its tag is done, then
+completes the command like any other (same CQE path, same ordering). A
+held tag (MB_HOLD) does not count as in flight for idle and shutdown.
+
+Queue tables
+~~~~~~~~~~~~
+
+The word at ``0x4000 + 0x2000*C + 0x20*Q + 4*F`` is field ``F`` of queue
+``Q`` in the SQ table (C = 0) or the CQ table (C = 1).
+
+=====  ===========  ============  ===========================================
+F      SQ field     CQ field      Notes
+=====  ===========  ============  ===========================================
+0      BASE_LO      BASE_LO       Base address [31:0], bits [11:0] zero
+1      BASE_HI      BASE_HI       Base address [63:32]
+2      SIZE         SIZE          Entries minus one [15:0]
+3      CFG          CFG           SQ: CQID [7:0], priority class [9:8],
+                                  exists [16]. CQ: vector [7:0], IEN [8],
+                                  exists [16].
+4      TAIL         HEAD          Doorbell shadow (RO)
+5      ISSUE_HEAD   TAIL          RO
+6      HEAD         PHASE         SQ: consumed head (RO). CQ: phase [0],
+                                  waiting [1] (RO).
+7      OUTSTANDING  INFLIGHT      SQ: commands fetched and not yet posted.
+                                  CQ: commands in flight bound to it (RO).
+=====  ===========  ============  ===========================================
+
+Firmware deletes a queue by writing CFG with exists 0. For an SQ it then
+polls OUTSTANDING until it reads zero before completing Delete I/O SQ. A
+write to BASE, SIZE or CFG of a queue that exists, other than clearing
+exists, is ignored and answered with PSLVERR. A read-only field ignores
+writes. A field write and a doorbell or queue operation on the same queue
+take effect in the order the queue table pipeline receives them, so
+firmware should delete a queue only after the host has stopped using it.

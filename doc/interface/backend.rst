@@ -1,0 +1,53 @@
+Back-end interface
+------------------
+
+Each command is split into chunks of 4 KiB of transfer offset, and each
+data chunk uses one buffer slot. Chunk ``k`` of a command starts at transfer
+offset ``4096 k`` and covers the logical blocks that fall in it. The slot
+holds the chunk's bytes from offset 0.
+
+Descriptor
+~~~~~~~~~~
+
+``be_desc_o`` is 116 bits:
+
+=========  =======  ===========================================================
+Bits       Field    Meaning
+=========  =======  ===========================================================
+[115:106]  tag      Command tag
+[105:97]   chunk    Chunk number within the command
+[96:90]    slot     Buffer slot (0 for Flush and Write Zeroes)
+[89:87]    op       0 read, 1 write, 2 flush, 3 write zeroes, 4 dataset
+                    management
+[86]       all_ns   Flush of every namespace (NSID FFFFFFFFh)
+[85:81]    ns       Namespace index, NSID minus one
+[80:17]    lba      First logical block of the chunk
+[16:1]     nlb      Number of logical blocks minus one (dataset management:
+                    number of ranges minus one)
+[0]        fua      Force Unit Access (dataset management: Deallocate)
+=========  =======  ===========================================================
+
+For a read chunk the descriptor is sent as soon as the chunk has a slot, and
+the back end fills the slot before it responds. For a write chunk the
+descriptor is sent after the chunk's data is in the slot, and the slot stays
+the back end's until it responds. Dataset management moves its range list
+(16 bytes per range) into one slot and sends one descriptor. Flush and Write
+Zeroes send one descriptor each and use no slot.
+
+Response
+~~~~~~~~
+
+``be_rsp_i`` is 41 bits: tag [40:31], chunk [30:22], slot [21:15] and
+status [14:0] in the CQE DW3[31:17] layout (DNR [14], M [13], CRD [12:11],
+SCT [10:8], SC [7:0]). The back end answers every descriptor exactly once,
+with tag, chunk and slot copied from it, including descriptors it cancels. A
+status other than success becomes the command's status. Where several
+chunks fail, the first failure to arrive is reported.
+
+Cancel
+~~~~~~
+
+``be_cancel_o`` is 11 bits: all [10] and tag [9:0]. Cancel-all is sent at the
+start of a controller reset, an FLR and an abrupt shutdown. Cancel-one is
+sent for an aborted command that has chunks at the back end. The back end
+still answers every descriptor, cancelled ones with any status.

@@ -1,0 +1,63 @@
+BAR0 registers
+--------------
+
+BAR0 is 16 KiB. Registers are 32 bits wide and read and written whole. A
+64-bit register is two words, low word first, and either word can be written
+alone. A write to a read-only field is ignored. Unmapped offsets read as zero
+and ignore writes. Every access gets an OKAY response.
+
+=========  =========  ========  ==================================================
+Offset     Name       Access    Fields
+=========  =========  ========  ==================================================
+0x0000     CAP lo     RO        MQES [15:0] = 0xFFFF, CQR [16] = 1,
+                                AMS [18:17] = 01b (weighted round robin with
+                                urgent class), TO [31:24] = 0x14 (10 s)
+0x0004     CAP hi     RO        DSTRD [3:0] = 0, NSSRS [4] = 0, CSS [12:5] =
+                                0000_0001b (NVM command set), BPS [13] = 0,
+                                MPSMIN [19:16] = 0, MPSMAX [23:20] = 0
+0x0008     VS         RO        0x0002_0000 (NVMe 2.0)
+0x000C     INTMS      RO 0      MSI-X is used, so the pin-interrupt mask
+0x0010     INTMC      RO 0      registers read zero
+0x0014     CC         RW        EN [0], CSS [6:4], MPS [10:7], AMS [13:11],
+                                SHN [15:14], IOSQES [19:16], IOCQES [23:20]
+0x0018     reserved   RO 0
+0x001C     CSTS       RO        RDY [0], CFS [1], SHST [3:2], NSSRO [4] = 0,
+                                PP [5] = 0
+0x0020     NSSR       RO 0      Not supported
+0x0024     AQA        RW        ASQS [11:0], ACQS [27:16] (0-based sizes)
+0x0028     ASQ        RW        64-bit admin SQ base, bits [11:0] read as zero
+0x0030     ACQ        RW        64-bit admin CQ base, bits [11:0] read as zero
+0x1000     SQ0TDBL    WO        Admin SQ tail doorbell
+0x1004     CQ0HDBL    WO        Admin CQ head doorbell
+0x1000+8y  SQyTDBL    WO        I/O SQ y tail doorbell, y = 1 to 128
+0x1004+8y  CQyHDBL    WO        I/O CQ y head doorbell
+0x2000     MSI-X      RW        Table, 16 bytes per vector (129 vectors)
+0x3000     PBA        RO        Pending bits, vectors 0 to 128 in 5 words
+=========  =========  ========  ==================================================
+
+CC is written by the host only while CSTS.RDY and CC.EN agree, except for
+clearing EN and writing SHN. AQA, ASQ and ACQ may be written only while
+CC.EN is 0, and writes at other times are ignored. Doorbell registers read as
+zero. Their values, the SQ tail and CQ head, are kept in the queue table,
+where firmware can read them.
+
+A doorbell write takes effect in order with every other doorbell write, and
+its AXI write response does not wait for it. A doorbell while CSTS.RDY is 0
+is ignored. A doorbell is invalid, dropped and reported to firmware as an
+invalid-doorbell event when:
+
+- the queue does not exist (reason 0),
+- the value is not below the queue size (reason 1),
+- a CQ head would pass the CQ tail, that is, it is not in the range of
+  entries the controller has posted and the host has not yet released
+  (reason 2).
+
+An SQ tail equal to the current tail is valid and changes nothing.
+
+MSI-X table entry ``v`` at ``0x2000 + 16v`` has Message Address low,
+Message Address high, Message Data and Vector Control (Mask bit [0]) words,
+as in the PCI Local Bus specification. After rst_ni or FLR every vector is
+masked. Address and data are undefined until written. The PBA bit of a vector
+is set when a message for it is held back because the vector is masked, the
+function is masked or MSI-X is disabled, and cleared when the held message is
+sent.

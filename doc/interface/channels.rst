@@ -1,0 +1,99 @@
+Internal channels
+-----------------
+
+The units talk through the channels below, all declared in ``tn_pkg`` and
+wired in ``tn_top``. A channel with a ready follows the valid/ready rule of
+the ports. A response channel without a ready must be taken in the cycle it
+is valid, and its responses come in request order. Every unit has
+``clk_i`` (its own gated clock), ``rst_ni``, ``clr_i`` (the one-cycle
+controller clear) and ``busy_o``. A unit raises ``busy_o`` whenever it has
+work of its own: a valid it is presenting, a RAM read in flight, a timer
+running or a pipeline stage full. Waiting for a response from another unit
+or from a port is not busy, because the response's valid wakes the unit. An
+input whose level the unit samples into a register, and whose change it
+must see, is compared with that register and the difference counted as busy.
+
+=========  ===========  ============  ========================================
+Channel    From, to     Payload       Rules
+=========  ===========  ============  ========================================
+db         regs, qtab   db_evt_t      Doorbell writes in BAR0 order.
+dberr      qtab, regs   dberr_t       One-cycle pulse per dropped doorbell.
+grant      arb, sqf     grant_t       qid and a count of 1 to 8. qtab sets
+                                      the SQ's granted bit on the handshake.
+rsv        sqf, qtab    rsv_req_t     Reserve up to max_count entries of an
+                                      SQ for fetch table entry fidx.
+rsv_rsp    qtab, sqf    rsv_rsp_t     count (0 to 8), first entry index
+                                      (head), its host address and the CQID.
+                                      Clears the granted bit. count 0 means
+                                      nothing is issued.
+fdone      sqf, qtab    fdone_t       Advance the consumed head by count.
+                                      Sent per SQ in fetch order, only after
+                                      the fetch and every older fetch of the
+                                      SQ has arrived.
+sqe        sqf, cmd     sqe_msg_t     One fetched SQE with its tag, SQID and
+                                      fetch sequence number.
+cinfo      sqf, cq      cinfo_wr_t    Completion info by tag, sent no later
+                                      than the matching sqe. No ready.
+tag_free   cq, sqf      tag_t         Tag returned after its CQE was issued
+                                      (or the command was dropped by a
+                                      controller clear, which resets the
+                                      free lists instead).
+qop        cmd, qtab    qop_req_t     Create I/O SQ or CQ after the field
+                                      checks. Response ``qop_rsp`` is the
+                                      status (success, Invalid Queue
+                                      Identifier if it exists, Completion
+                                      Queue Invalid for an SQ whose CQ does
+                                      not exist).
+prp        cmd, prp     prp_req_t     One request per command with data, or
+                                      per firmware transfer, in dispatch
+                                      order.
+prpc       prp, cmd     prp_chunk_t   One record per 4 KiB chunk of the
+                                      request, in order, with up to two host
+                                      segments. ``last`` marks the request's
+                                      final record. A bad status ends the
+                                      request.
+prp_skip   cmd, prp     tag_t         The request at the head of prpc is
+                                      abandoned. tn_prp sends one final
+                                      record with ``last`` once none of its
+                                      list reads is outstanding.
+dmac       cmd, dma     dma_chunk_t   A chunk with its slot, buffer address
+                                      and host segments. h2c = host to
+                                      buffer.
+dgo        cmd, dma     slot_t        Start the buffer to host move of a c2h
+                                      chunk.
+devt       dma, cmd     dma_evt_t     h2c: the slot is filled (all buffer
+                                      writes answered, all host reads
+                                      returned). c2h: the last host burst is
+                                      issued and every buffer read returned.
+cpl        cmd, cq      cpl_req_t     Completion request. Sent only when
+                                      every chunk is done and no host read
+                                      issued for the command is outstanding.
+cqp        cq, qtab     cqp_req_t     Post attempt on a CQ. ``cqp_rsp`` says
+                                      ok with the entry address, phase,
+                                      vector and IEN, or full. A failed post
+                                      sets the CQ's waiting bit in the same
+                                      operation.
+sqh        cq, qtab     sqh_req_t     Read an SQ's consumed head (dec = 0),
+                                      or decrement its outstanding count
+                                      after a successful post (dec = 1).
+drain      qtab, cq     qid_t         A head doorbell found the CQ's waiting
+                                      bit set and cleared it.
+cq_parked  cq, qtab     bit per CQ    The CQ has parked completions.
+irq        cq, irq      vec_t         A CQE with IEN set has been issued.
+hrd        sqf, prp,    hrd_req_t     Host read, byte address and beats
+           dma to hif                 minus one, with the client's context.
+hrdb       hif to each  hrd_beat_t    Read data with the request's context,
+           client                     in order per request.
+hwr, hwrb  dma, cq,     hwr_req_t,    Host write: the request, then exactly
+           irq to hif   hwr_beat_t    len + 1 beats. The client raises the
+                                      request only with every beat in hand.
+                                      A request accepted earlier is issued on
+                                      AW earlier.
+rb         regs to      rb_req_t,     Register access, one at a time. The
+           qtab, cmd,   rb_rsp_t      target answers with ``rsp_valid`` one
+           ctl, irq                   or more cycles after the handshake.
+=========  ===========  ============  ========================================
+
+Register bus addresses are the byte offsets of the port the access came
+from. tn_irq receives both BAR0 offsets 0x2000 to 0x3FFF (host) and APB
+offsets 0x0200 to 0x03FF (firmware), which do not overlap.

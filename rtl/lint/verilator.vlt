@@ -1,0 +1,8 @@
+`verilator_config
+// Every size lives in the package, and each build uses only some of them
+lint_off -rule UNUSEDPARAM -file "*/tn_pkg.sv"
+// The clock gate's enable latch is the one intended latch in the design
+lint_off -rule LATCH -file "*/tn_cg.sv"
+// Assertions name the asynchronous reset in disable iff, which Verilator
+// counts as a synchronous use
+lint_off -rule SYNCASYNCNET

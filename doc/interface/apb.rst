@@ -23,36 +23,39 @@ Window          Contents
 Global registers
 ~~~~~~~~~~~~~~~~
 
-=======  ============  ======  =======  ===============================================
-Offset   Name          Access  Reset    Fields
-=======  ============  ======  =======  ===============================================
+=======  ============  ======  ===========  ===============================================
+Offset   Name          Access  Reset        Fields
+=======  ============  ======  ===========  ===============================================
 0x000    ID            RO      0x544E0100
-0x004    EVT_STATUS    W1C     0        One bit per event, see below
-0x008    EVT_ENABLE    RW      0        ``fw_irq_o`` = OR of EVT_STATUS & EVT_ENABLE
-0x00C    DBERR_INFO    RO      0        Value [15:0], QID [23:16], CQ [24],
-                                        reason [26:25] of the first invalid doorbell
-                                        since EVT_STATUS bit 0 was last cleared
-0x010    SLOT_BASE_LO  RW      0        Buffer address of slot 0, bits [31:12]
-                                        (bits [11:0] read as zero)
-0x014    SLOT_BASE_HI  RW      0        Buffer address bits [39:32] in [7:0]
-0x018    SLOT_COUNT    RW      128      Slots in the pool, 1 to 128. Written only
-                                        while CSTS.RDY is 0.
-0x01C    ARB           RW      0        AB [2:0], LPW [15:8], MPW [23:16],
-                                        HPW [31:24], as the Arbitration feature
-0x020    COAL          RW      0        THR [7:0], TIME [15:8], as the Interrupt
-                                        Coalescing feature
-0x024    COAL_TICK     RW      48000    Clock cycles in one 100 us coalescing tick
-0x028    PWR           RW      see      HYST [3:0] (reset 2), IDLE_THR [31:16]
-                                        (reset 256)
-0x02C    CSTS_VIEW     RO      0        Copy of CSTS
-0x030    CC_VIEW       RO      0        Copy of CC
-=======  ============  ======  =======  ===============================================
+0x004    EVT_STATUS    W1C     0            One bit per event, see below
+0x008    EVT_ENABLE    RW      0            ``fw_irq_o`` = OR of EVT_STATUS & EVT_ENABLE
+0x00C    DBERR_INFO    RO      0            Value [15:0], QID [23:16], CQ [24],
+                                            reason [26:25] of the first invalid doorbell
+                                            since EVT_STATUS bit 0 was last cleared
+0x010    SLOT_BASE_LO  RW      0            Buffer address of slot 0, bits [31:12]
+                                            (bits [11:0] read as zero)
+0x014    SLOT_BASE_HI  RW      0            Buffer address bits [39:32] in [7:0]
+0x018    SLOT_COUNT    RW      128          Slots in the pool, 1 to 128. Written only
+                                            while CSTS.RDY is 0, and other values are
+                                            ignored.
+0x01C    ARB           RW      0            AB [2:0], LPW [15:8], MPW [23:16],
+                                            HPW [31:24], as the Arbitration feature
+0x020    COAL          RW      0            THR [7:0], TIME [15:8], as the Interrupt
+                                            Coalescing feature
+0x024    COAL_TICK     RW      48000        Clock cycles in one 100 us coalescing tick
+                                            [15:0]
+0x028    PWR           RW      see          HYST [3:0] (reset 2), IDLE_THR [31:16]
+                                            (reset 256)
+0x02C    CSTS_VIEW     RO      0            Copy of CSTS
+0x030    CC_VIEW       RO      0            Copy of CC
+=======  ============  ======  ===========  ===============================================
 
 EVT_STATUS bits: 0 invalid doorbell, 1 admin command queued in the mailbox,
 2 firmware transfer done, 3 SQE read error, 4 host write error, 5 stray AXI
 response, 6 controller enabled, 7 reset or FLR quiet (waiting for the
 acknowledge), 8 shutdown quiet (waiting for the acknowledge), 9 Abort slot
-closed. Bits 3 and 4 also set CSTS.CFS.
+closed. Bits 3 and 4 also set CSTS.CFS. An event arriving in the same cycle
+as a write that clears its bit leaves the bit set.
 
 Sequencer and Abort slots
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -70,16 +73,44 @@ Offset     Name          Access  Fields
 0x114+16n  ABORT_ID n    RW      CID [15:0], SQID [23:16]
 =========  ============  ======  ==============================================
 
+CTL_ACK and CTL_FATAL read as zero without PSLVERR. CTL_STATUS state codes:
+
+=====  ============  ===================================================
+Code   State         Meaning
+=====  ============  ===================================================
+0      OFF           CC.EN and CSTS.RDY are 0
+1      LOAD          Admin queues being loaded after CC.EN was set
+2      FAILED        CC.EN is 1 with a bad CC, CSTS.CFS is set
+3      READY         Running
+4      SHUT_DRAIN    Shutdown, waiting for the block to go quiet
+5      SHUT_ACK      Shutdown quiet, waiting for CTL_ACK bit 1
+6      SHUT_DONE     Shutdown complete
+7      RESET_CANCEL  Reset or FLR, sending cancel-all
+8      RESET_DRAIN   Reset or FLR, waiting for the block to drain
+9      RESET_ACK     Drained, waiting for CTL_ACK bit 0
+10     CLEAR         The one cycle of controller clear
+11     FLR_DONE      ``flr_done_o`` is high until ``flr_req_i`` falls
+=====  ============  ===================================================
+
 An Abort slot is armed with the SQID and CID in ABORT_ID. Arming records the
 current fetch sequence number and the number of I/O commands that have been
 fetched but have not yet sent their completion request. Only those commands
 can match. A matching command completes with Command Abort Requested when it
 is decoded, or before its next chunk is dispatched, after its dispatched
 chunks have finished. The slot closes as aborted on a match, and as not
-aborted when the matching command completes normally or the count of earlier
-commands reaches zero. Closing raises event 9. Firmware reads the outcome and
-writes release before arming the slot again. Aborts of admin commands are
-resolved by firmware, which holds them.
+aborted once every one of the counted commands has sent its completion
+request, which includes the matching command completing normally. A slot
+armed while no I/O command is in flight closes at once as not aborted, as
+does one whose target has already completed and whose older commands are
+all done. Closing raises event 9. Aborts of admin commands are resolved by
+firmware, which holds them.
+
+A slot is idle, armed or closed. Arm is taken only by an idle slot, or by a
+closed slot in the same write as release. Release is ignored while the slot
+is armed. ABORT_ID can be written only while the slot is not armed. A
+controller reset or FLR makes every slot idle. Sequence numbers are 16 bits
+and compared modulo 2^16, so a slot must close before 32,768 more commands
+have been fetched. A slot that stays armed past that can close early.
 
 Per-vector interrupt settings
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -48,6 +48,8 @@ Cancel
 ~~~~~~
 
 ``be_cancel_o`` is 11 bits: all [10] and tag [9:0]. Cancel-all is sent at the
-start of a controller reset, an FLR and an abrupt shutdown. Cancel-one is
-sent for an aborted command that has chunks at the back end. The back end
-still answers every descriptor, cancelled ones with any status.
+start of a controller reset, an FLR and an abrupt shutdown. The back end
+still answers every descriptor, cancelled ones with any status. The format
+can name one tag, but the block does not send cancel-one. An aborted command
+lets its dispatched chunks finish, so a late cancel could never reach a tag
+that has already been reused.

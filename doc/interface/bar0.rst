@@ -1,10 +1,11 @@
 BAR0 registers
 --------------
 
-BAR0 is 16 KiB. Registers are 32 bits wide and read and written whole. A
-64-bit register is two words, low word first, and either word can be written
-alone. A write to a read-only field is ignored. Unmapped offsets read as zero
-and ignore writes. Every access gets an OKAY response.
+BAR0 is 16 KiB. Registers are 32 bits wide and read and written whole, and
+``WSTRB`` is ignored. A 64-bit register is two words, low word first, and
+either word can be written alone. A write to a read-only field is ignored.
+Unmapped offsets read as zero and ignore writes. Every access gets an OKAY
+response.
 
 =========  =========  ========  ==================================================
 Offset     Name       Access    Fields
@@ -35,11 +36,13 @@ Offset     Name       Access    Fields
 0x3000     PBA        RO        Pending bits, vectors 0 to 128 in 5 words
 =========  =========  ========  ==================================================
 
-CC is written by the host only while CSTS.RDY and CC.EN agree, except for
-clearing EN and writing SHN. AQA, ASQ and ACQ may be written only while
-CC.EN is 0, and writes at other times are ignored. Doorbell registers read as
-zero. Their values, the SQ tail and CQ head, are kept in the queue table,
-where firmware can read them.
+The CC fields other than EN and SHN are written only while CC.EN and
+CSTS.RDY are both 0. At other times a CC write can clear EN and change SHN,
+and its other fields are ignored, so EN can't be set again while a reset is
+still in progress. AQA, ASQ and ACQ may be written only while CC.EN is 0,
+and writes at other times are ignored. Doorbell registers read as zero.
+Their values, the SQ tail and CQ head, are kept in the queue table, where
+firmware can read them.
 
 A doorbell write takes effect in order with every other doorbell write, and
 its AXI write response does not wait for it. A doorbell while CSTS.RDY is 0
@@ -52,12 +55,29 @@ invalid-doorbell event when:
   entries the controller has posted and the host has not yet released
   (reason 2).
 
-An SQ tail equal to the current tail is valid and changes nothing.
+An SQ tail equal to the current tail is valid and changes nothing. Bits
+[31:16] of a doorbell write are ignored. Offsets up to 0x1FFF are all
+decoded as doorbells. QID 129 to 255 never exist, and offsets from 0x1800
+up, which would name QID 256 and above, are reported as QID 255, so each of
+them is an invalid doorbell with reason 0.
 
 MSI-X table entry ``v`` at ``0x2000 + 16v`` has Message Address low,
 Message Address high, Message Data and Vector Control (Mask bit [0]) words,
-as in the PCI Local Bus specification. After rst_ni or FLR every vector is
-masked. Address and data are undefined until written. The PBA bit of a vector
-is set when a message for it is held back because the vector is masked, the
-function is masked or MSI-X is disabled, and cleared when the held message is
-sent.
+as in the PCI Local Bus specification. Message Address bits [1:0] and Vector
+Control bits [31:1] read as zero. After rst_ni or FLR every vector is
+masked. Address and data are undefined until written. A controller reset
+keeps the table, the mask bits and the PBA.
+
+A message is one host write of a single beat that carries Message Data in
+the four byte lanes addressed by Message Address. It is sent only after the
+CQE that caused it. A message uses the table entry as it stands when the
+message is read out of the table. A write to the entry in that same cycle or
+later changes only later messages, and a vector masked after its message was
+read out still sends that message. The host should therefore mask a vector
+while it rewrites the entry.
+
+The PBA bit of a vector is set when a message for it is held back because
+the vector is masked, the function is masked or MSI-X is disabled. When the
+vector becomes deliverable again, the held message is sent once and the bit
+is cleared. Several held messages of one vector are sent as that one
+message.

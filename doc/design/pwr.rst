@@ -1,0 +1,76 @@
+tn_pwr
+~~~~~~
+
+tn_pwr holds the nine clock gates, the idle timer and the Q-channel
+device. It runs on the root clock. The rules seen at the ports are in the
+interface specification under Power.
+
+Clock enables
+^^^^^^^^^^^^^
+
+Each unit has a four-bit hold counter. While ``unit_req_i[u]`` is high the
+counter is loaded with PWR.HYST, and afterwards it counts down. The enable
+is the request ORed with a nonzero counter, and it is forced low in
+Q_STOPPED. The request itself comes from tn_top (the unit's ``busy_o`` ORed
+with every valid into it), and it reaches the gate without a flop. The
+gate's latch is transparent while the clock is low, so an enable computed
+in a cycle gates the edge at the end of that cycle. With HYST = 2, a request
+that is high for one cycle gives the unit three clock edges.
+
+The enable vector is called ``unit_en`` and is marked public so the
+testbench can measure duty cycles. ``test_en_i`` goes to every tn_cg, where
+it forces the gate open.
+
+Idle timer
+^^^^^^^^^^
+
+``quiet`` is ``inst_idle_i`` with no unit request, no ``bus_wake_i``, no
+``flr_req_i`` and no change on the two MSI-X inputs. We added the unit
+requests to the idle condition from tn_top on purpose. A doorbell sitting
+in the FIFO, or a qtab operation in flight, is not a command in flight yet,
+and without the requests a small IDLE_THR could let the Q-channel accept in
+that gap. ``bus_wake_i`` carries the bus valids and also ``busy_o`` of
+tn_regs and tn_ctl, so a half-done register access or a sequencer step
+counts as activity too.
+
+The counter is 16 bits, saturates and restarts on any cycle that is not
+quiet. ``aspm_idle_q`` is set when quiet and the count, including this
+cycle, reaches IDLE_THR. It feeds both ``aspm_idle_o`` and the accept
+decision.
+
+Q-channel
+^^^^^^^^^
+
+``qreqn_i`` goes through tn_sync with reset value 1. Q_REQUEST lasts one
+cycle and decides: accept when ``aspm_idle_q`` and this cycle is quiet,
+deny otherwise. A doorbell that raced the request has either been taken in
+the last Q_RUN cycle (then tn_regs is busy) or is still on AWVALID (then
+``bus_wake_i`` is high), and in both cases we deny. READY is already low in
+Q_REQUEST, so nothing can slip in while we decide.
+
+``qacceptn_o``, ``qdeny_o``, ``pwr_run_o`` and ``ram_ret_o`` each come
+from their own flop loaded from the next state, so the power controller
+never sees a decode glitch and they all change in the cycle the state does.
+
+``qactive_o`` is ``active_q`` (last cycle had a command in flight or a unit
+request) ORed with ``bus_wake_i``, ``flr_req_i`` and the MSI-X change
+terms. Those three go to the output without a flop because the power
+controller may have stopped our clock. This is the one input-to-output path
+of the block, and it needs a max-delay constraint of its own instead of
+the usual port delays. The MSI-X terms compare each input with the copy we
+sampled last cycle, so a function unmask of a stopped instance shows up on
+``qactive_o`` at once and the unmask gets delivered after wake-up.
+
+Exit is short on purpose: two synchronizer cycles, one in Q_EXIT to leave
+retention, and Q_RUN in the next. With a power controller that answers in
+four cycles, a doorbell to a stopped instance is taken eight cycles after
+AWVALID rises.
+
+Checks
+^^^^^^
+
+Assertions check that accept and deny are never low together, that every
+gate is closed in Q_STOPPED, that retention and stopped go together, that
+READY is never opened while accepted, and that an accept only happens on a
+quiet cycle after the threshold. Cover points mark an accept, a deny and a
+wake request in Q_STOPPED.

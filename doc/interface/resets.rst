@@ -1,0 +1,153 @@
+Enable, resets and shutdown
+---------------------------
+
+The block has one clock and three resets. ``rst_ni`` is the hard reset of
+the whole instance. A function level reset (FLR) is requested by
+``flr_req_i`` and resets the controller and every host-visible register. A
+controller reset starts when the host clears CC.EN and keeps the admin
+queue registers. FLR and controller reset run the same sequence in the
+sequencer, which drains the block before it clears it, so no transaction
+on any port is ever abandoned.
+
+Enable
+~~~~~~
+
+When CC.EN is written 1 while CSTS.RDY is 0, the sequencer checks CC.
+CC.CSS must be 0, CC.MPS must be 0 and CC.AMS must be 0 or 1. A bad value
+sets CSTS.CFS and the controller does not become ready. The host then clears
+CC.EN, which runs a controller reset and clears CSTS.CFS. With a good CC the
+admin SQ and CQ are loaded into the queue tables from AQA, ASQ and ACQ,
+CSTS.RDY rises and firmware event 6 (controller enabled) is set. Fetch,
+dispatch and completions run from the cycle in which CSTS.RDY reads 1.
+CC.IOSQES and CC.IOCQES are not checked at enable.
+
+While CC.EN is 1, or CSTS.RDY is 1, a CC write changes only EN (which it
+can clear but not set) and SHN. The other CC fields are written only while
+CC.EN and CSTS.RDY are both 0. AQA, ASQ and ACQ ignore writes while CC.EN
+is 1.
+
+Controller reset and FLR
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A controller reset begins in the cycle in which CC.EN reads 0, which is
+also the first cycle in which the write response of that CC write can be
+valid. An FLR begins in the cycle after ``flr_req_i`` rises. From then on:
+
+1. Fetch, dispatch and new completions stop at once. No CQE and no MSI-X
+   message is built after the reset begins. A CQE or MSI-X write that was
+   already handed to the host interface is still issued, and is answered
+   before step 3 ends.
+2. One cancel-all is sent on ``be_cancel_o`` (all = 1), starting in the
+   next cycle. A reset sends its own cancel-all even when an abrupt
+   shutdown has sent one.
+3. The sequencer waits until every back-end descriptor has been answered,
+   every host read and write has returned and every buffer transaction has
+   returned, and this has held for two consecutive cycles.
+4. Firmware event 7 (reset quiet) is set, and CTL_STATUS shows state 9 with
+   bit 4 set. The sequencer waits for firmware to write 1 to CTL_ACK bit 0.
+   A CTL_ACK write at any other time is ignored.
+5. One cycle of controller clear follows, within two cycles of the
+   acknowledge. It is an FLR clear as well if ``flr_req_i`` was seen high
+   at any point in steps 1 to 4.
+6. After a controller reset, CSTS.RDY reads 0 from the cycle after the
+   clear. After an FLR, CSTS.RDY also falls then, and ``flr_done_o`` rises
+   in the same cycle and stays high until ``flr_req_i`` falls.
+
+On an idle controller whose back end takes the cancel at once, steps 1 to 4
+take at most eight cycles, and the rest waits only for firmware. If ``flr_req_i`` rises during a controller
+reset, that reset becomes an FLR. If CC.EN is cleared while the admin
+queues are being loaded, the load finishes first and the reset follows.
+
+The AXI4-Lite and APB ports keep working through both sequences. A doorbell
+written while CSTS.RDY is still 1 reaches the queue table, but the clear
+deletes the queue. A doorbell not yet taken by the queue table when the
+clear comes is dropped, as is a doorbell written after CSTS.RDY falls.
+
+A register-bus access that a unit has accepted before the clear is still
+answered. The clear does not drop it, because the access came from a bus
+port that is not reset.
+
+What each reset does
+~~~~~~~~~~~~~~~~~~~~
+
+=============================  =============  =============  =================
+State                          ``rst_ni``     FLR            Controller reset
+=============================  =============  =============  =================
+CC                             0              0              Kept (EN is 0)
+CSTS.RDY, CSTS.CFS             0              0              0
+CSTS.SHST                      00b            00b            00b
+AQA, ASQ, ACQ                  0              0              Kept
+Queues (admin and I/O)         Deleted        Deleted        Deleted
+Commands in flight, parked     Dropped        Dropped        Dropped
+completions, mailbox, pending
+transfers, held tags
+Doorbell events not yet        Dropped        Dropped        Dropped
+applied
+MSI-X mask bits                All masked     All masked     Kept
+MSI-X address and data         Undefined      Undefined      Kept
+MSI-X pending bits             0              0              Kept
+Coalescing counters and        Cleared        Cleared        Cleared
+timers
+Abort slots                    Idle           Idle           Idle
+Namespace table                Inactive       Inactive       Kept
+Firmware globals (0x000 to     Reset values   Kept           Kept
+0x0FF), VEC_CD
+EVT_STATUS, DBERR_INFO         0              Kept           Kept
+=============================  =============  =============  =================
+
+An Abort slot made idle by a reset reads 0 in ABORT_CTRL. Its ABORT_ID
+keeps the last value written.
+
+Ports during and after a reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+While ``rst_ni`` holds the block in reset, no port accepts a transfer:
+every ready output is low and every valid output is low. The internal reset
+ends two ``clk_i`` edges after the pin rises. In the first cycle after it
+ends, the AXI4-Lite READY outputs and ``apb_pready_o`` are still low, so an
+access presented in that cycle is accepted one cycle later. The other ports
+are ready as their units allow. In reset and in the first cycle after it,
+``qacceptn_o`` is high, ``qdeny_o`` low, ``qactive_o`` high and
+``aspm_idle_o``, ``fw_irq_o`` and ``flr_done_o`` low. ``qreqn_i`` should be
+high when reset ends. If it is low, the block treats it as a new
+quiescence request, which is denied because the idle timer has only just
+started.
+
+During an FLR or controller reset every port keeps its protocol. The host
+and buffer masters and the back-end descriptor port issue nothing new after
+step 1, while the response channels keep accepting. The first cycle after
+the clear is an ordinary cycle. A CC write that sets EN in that cycle
+starts a new enable, and a read of CSTS presented in it returns RDY = 0.
+
+Shutdown
+~~~~~~~~
+
+A shutdown starts when CC.SHN is written nonzero while the controller is
+ready (CSTS.RDY = 1 and no reset in progress). CSTS.SHST reads 01b from the
+next cycle, and fetch stops at once. Commands already fetched go on and
+complete. An abrupt shutdown (SHN = 10b, and also the reserved 11b) sends
+one cancel-all to the back end as well. A normal shutdown that is made
+abrupt before it completes sends the cancel-all then.
+
+The shutdown is quiet once the back end, the data mover, the PRP walker,
+the host interface and the completion path are empty, and every command
+still in flight is either parked on a full CQ or held by firmware for an
+asynchronous event (MB_HOLD). Both must hold for two consecutive cycles.
+Firmware event 8 (shutdown quiet) is then set and CTL_STATUS bit 5 reads 1.
+CSTS.SHST reads 10b from the cycle after firmware writes 1 to CTL_ACK bit
+1.
+
+After a shutdown the controller stays ready and still posts parked
+completions if the host frees CQ space, but it fetches nothing more. Writing
+SHN back to 00b does not restart it. The host clears CC.EN, and the
+controller reset that follows drops the parked completions and the held
+tags. A controller reset or FLR may also start at any point of a shutdown,
+and then replaces it.
+
+Fatal status
+~~~~~~~~~~~~
+
+CSTS.CFS is set by an error on an SQE read, by an error response to any host
+write, by a bad CC at enable and by firmware writing 1 to CTL_FATAL bit 0.
+It stays set until the next controller clear or ``rst_ni``. Setting it does
+not stop the controller.

@@ -1,0 +1,2 @@
+tn_ctl_abort.sv
+tn_ctl.sv

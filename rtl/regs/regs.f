@@ -1,0 +1,1 @@
+tn_regs.sv

@@ -175,7 +175,13 @@ Offset     Name          Access  Fields
 A transfer request moves ``length`` bytes between the buffer address and the
 host pages described by the command's PRP1 and PRP2, starting at the given
 offset into the command's data. It must not cross a 4 KiB boundary of
-transfer offset. Each request gets one done event, in request order. A
+transfer offset, and the buffer range must not cross a 4 KiB boundary of
+buffer address. PRP2 is taken as a list pointer when the request's offset
+plus length ends beyond the second host page, and as a page pointer
+otherwise. The request does not carry the command's whole length, so a
+request near the start of a command whose data spans more than two host
+pages, with PRP1 not page aligned, is translated wrongly. This is listed as
+a known issue. Each request gets one done event, in request order. A
 completion request is held until every transfer of its tag is done, then
 completes the command like any other (same CQE path, same ordering). A
 held tag (MB_HOLD) does not count as in flight for idle and shutdown.

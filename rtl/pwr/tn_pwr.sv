@@ -61,7 +61,9 @@ module tn_pwr
       end
     end
 
-    assign unit_en[u] = (unit_req_i[u] || (hold_q[u] != '0)) && (state_q != Q_STOPPED);
+    // Gates stay open during reset so that every gated flop sees a clock
+    // edge with reset asserted, whatever level reset started from.
+    assign unit_en[u] = ((unit_req_i[u] || (hold_q[u] != '0)) && (state_q != Q_STOPPED)) || !rst_ni;
 
     tn_cg u_cg (
         .clk_i    (clk_i),

@@ -1,0 +1,120 @@
+tn_dma
+~~~~~~
+
+tn_dma moves chunk data between host memory and the 4 KiB buffer slots. A
+chunk arrives on ``dmac`` with its slot, the slot's buffer address and up to
+two host segments from tn_prp. Host-to-slot (h2c) chunks start at once.
+Slot-to-host (c2h) chunks are written to a per-slot descriptor RAM
+(``tn_ram_1r1w``, 128 x 194 bits) and start when tn_cmd sends ``dgo`` for
+the slot, after the back end has filled it. Each chunk ends with one
+``devt`` event carrying its slot, direction and status.
+
+Chunk data is packed in the buffer from the chunk's buffer address, while a
+host segment can start at any dword. For an I/O chunk the buffer address is
+the start of its slot. A firmware transfer uses its own buffer address,
+which may have any offset in its 4 KiB page, but the transfer must not cross
+the end of that page. Both directions rotate bytes between host lanes and
+buffer lanes by ``(buffer address - host address) mod 32``, with a single
+32-byte rotator per direction.
+
+The RTL is ``tn_dma`` (intake, descriptor RAM, event merge),
+``tn_dma_h2c``, ``tn_dma_c2h`` and ``tn_dma_rfifo``, a FIFO in a
+``tn_ram_1r1w`` with a two-entry output buffer.
+
+Host to slot
+^^^^^^^^^^^^
+
+The planner takes one chunk at a time into a 16-entry chunk table and cuts
+each segment into host reads, one per 512-byte host block, at one read a
+cycle. A 4 KiB chunk whose first segment starts at offset 4 therefore needs
+nine reads: 508 bytes, seven of 512 bytes, and one of 4 bytes for the
+second segment.
+
+Every read takes one of 64 read trackers, and the tracker index is the read's
+``ctx``. A tracker holds the chunk, the buffer offset of the read's first byte
+and the first and last host lanes, in a 64-entry RAM read when a beat
+arrives. A per-tracker beat counter in flops gives the beat's position, so
+beats of different reads may interleave freely. With 64 trackers we keep 64
+reads of 512 bytes in flight, which tn_hif fits on its 60 shared IDs.
+
+Each host beat goes through a three-stage pipeline: tracker lookup, lane
+masks and slot beat number, then rotation and the buffer write. When the
+host address and the buffer address of a read have the same offset mod 32,
+every host beat is exactly one buffer beat and is written at once. When
+they differ, a host beat fills the top of one buffer beat and the bottom of
+the next. We then write the first part at once and keep the second as a
+carry, which is merged with the next beat of the same read into one full
+buffer beat. So such a read still costs one buffer beat per host beat, plus
+one at its end.
+
+===============================  ============================================
+Event                            Buffer write
+===============================  ============================================
+Beat, no carry                   One beat for the lower part, the upper part
+                                 becomes the carry
+Next beat of the carry's read    One beat with the carry merged in
+Last beat of a read              Its lower part and, if any, its upper part
+                                 as a burst of two beats
+Beat of another read             The carry is first written alone
+Poisoned, UR or CA beat          Nothing, and the read's carry is dropped
+===============================  ============================================
+
+Every buffer write is its own burst of one or two beats, so beats of
+different reads can follow each other in any order. ``AWID`` is the chunk
+table index, so B responses find their chunk directly. R is back-pressured
+only when the buffer AW or W channel stalls or a carry has to be written
+alone.
+
+The chunk table counts reads and buffer writes outstanding per chunk. A read
+counts until its last beat has left the pipeline and a write until its B
+response. The chunk's ``devt`` goes out when every read of the chunk has
+been planned and both counts are zero.
+
+Slot to host
+^^^^^^^^^^^^
+
+The c2h planner cuts each segment into host write bursts, one per 256-byte
+host block, so a burst is at most 8 beats and never crosses 4 KiB. For each
+burst it reads the slot beats that cover it (at most 9, ``ARID`` 0, so they
+return in order) and reserves room for the burst's host beats in a 64-beat
+FIFO. The realigner combines the current and the previous slot beat into one
+host beat, and when the burst has one host beat more than slot beats it adds
+a flush beat from the last slot beat alone. A burst whose rotation is zero
+passes slot beats straight through. When every beat of a burst is in the
+FIFO, the burst goes to a ready queue and ``hwr`` is raised. After ``hwr``
+is accepted exactly ``len + 1`` ``hwrb`` beats follow from the FIFO, with
+strobes on the first and last beat limited to the burst's bytes.
+
+Because the planner moves to the next chunk as soon as the last burst of the
+previous one is planned, the buffer reads of one chunk overlap the host
+writes of the one before, and several chunks can be in the pipeline at once.
+The c2h ``devt`` is sent when the chunk's last burst has been accepted by
+tn_hif. Every buffer read of the chunk has returned by then, because that
+burst's beats were all in the FIFO. tn_cq issues the CQE after this event,
+and tn_hif keeps W in AW order, so the host sees the data first.
+
+Errors
+^^^^^^
+
+=====================================  ======================================
+Case                                   Chunk status
+=====================================  ======================================
+h2c read answered poisoned, UR or CA   Data Transfer Error (00h/04h). The bad
+                                       beat is not written, and the chunk
+                                       still waits for its other reads and
+                                       writes.
+Buffer B or R response not OKAY        Internal Error (00h/06h). A c2h chunk
+                                       still sends its bursts to the host.
+=====================================  ======================================
+
+The first error of a chunk decides its status.
+
+Power
+^^^^^
+
+``busy_o`` is high while tn_dma presents a valid, holds a beat in a
+pipeline stage, plans a chunk that can make progress or has a chunk ready
+to report. A chunk waiting for host data or B responses is not busy. A 4 KiB
+c2h chunk keeps the unit busy for about 150 cycles. ``idle_o`` is high when
+no chunk is being moved and no host read or buffer transfer is outstanding.
+Descriptors waiting for ``dgo`` do not count, because tn_cmd tracks them.

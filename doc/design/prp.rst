@@ -1,0 +1,146 @@
+tn_prp
+~~~~~~
+
+tn_prp turns a command's PRP1 and PRP2 into host addresses, one record per
+4 KiB chunk of transfer offset. A record holds up to two host segments,
+because a chunk can start in the middle of one host page and end in the
+next. tn_cmd sends one request per command with data (or per firmware
+transfer) in dispatch order and takes the records in the same order. We
+read PRP lists ahead of the records, so the data mover is not held up by
+list reads when a 128 KiB or 2 MiB command starts.
+
+The RTL is ``tn_prp`` (requests, contexts, entry buffer and record
+emitter), ``tn_prp_list`` (the list walker and the list read table) and
+``tn_prp_pkg`` (sizes and index types).
+
+Requests and contexts
+^^^^^^^^^^^^^^^^^^^^^
+
+A request is registered in an input stage and then takes the next of 8
+walker contexts, which form a ring in request order. A context keeps the
+tag, PRP1, PRP2, the start and end of the transfer and the index of the last
+page. It is released with the request's final record, which waits until no
+list read issued for the context is outstanding. So a late list beat can
+never land in a context that already belongs to the next command.
+
+Take ``o`` to be PRP1[11:0] and ``end`` the request's offset plus length.
+The transfer covers pages 0 to ``(o + end - 1) >> 12``. Page 0 is PRP1's
+page and holds ``4096 - o`` bytes. When the last page index is 1, PRP2 is
+the address of page 1. When it is 2 or more, PRP2 points to a PRP list and
+list entry ``k`` (counting from 1) gives page ``k``.
+
+=================  =========================================================
+Case               PRP2
+=================  =========================================================
+o + end <= 4096    Not used
+o + end <= 8192    Page pointer. Its offset must be zero.
+o + end > 8192     List pointer. It must be qword aligned and may have any
+                   offset in its page.
+=================  =========================================================
+
+Note that tn_prp sees only the request, not the whole command. For an I/O
+command the offset is zero and the length is the whole transfer, so the
+rule above is the NVMe rule. A firmware transfer that covers the first
+8 KiB or less of a longer command would be read with PRP2 as a page
+pointer, so firmware must not split such a command that way.
+
+List walker
+^^^^^^^^^^^
+
+Each context owns a window of 64 entries in the entry buffer. The walker
+visits contexts in ring order and stays on one context until every entry it
+needs has been requested, then moves to the next one, so it reads ahead into
+later commands as soon as the head command's list is fully requested. A list
+read obeys these rules:
+
+* It is qword aligned, at most 512 bytes, and never crosses a 512-byte
+  boundary, so it is at most 16 beats and never crosses 4 KiB.
+* It never asks for an entry more than 63 entries past the oldest entry the
+  emitter still needs, because the buffer is written as entries arrive and
+  R is never back-pressured (``hrdb_ready_o`` is always high).
+* When it is held back by the window, it waits until it can fetch 16
+  entries or reach the end of the list page, to avoid a stream of one-entry
+  reads.
+
+A list page that does not hold every remaining entry ends with a chain
+pointer in its last slot. The walker reads that slot with the entries before
+it, waits for the read to finish, and continues at the chain pointer with a
+fresh page of 512 slots. For example, a 2 MiB write with PRP1 at offset 0x200
+has 513 pages and so 512 list entries. If PRP2 is at offset 0xF00 of its
+page, that page has 32 slots, so it holds entries 1 to 31 and a chain
+pointer. The next page holds the remaining 481 entries and no chain pointer.
+
+Up to 16 list reads can be outstanding. The read table keeps each one's
+context, first entry, starting qword lane, entry count and chain flag, and a
+beat counter, and its index is the read's ``ctx``. The entry buffer is four
+``tn_ram_1r1w`` banks of 128 x 64 bits. Entry ``k`` of context ``c`` is in
+bank ``(k - 1) mod 4`` at row ``c * 16 + ((k - 1) / 4) mod 16``. A beat
+carries four consecutive qwords, so it writes at most one entry to each bank
+in one cycle. A valid bit per entry (64 per context, in flops) is set by the
+write and cleared when the emitter is done with the entry.
+
+Record emitter
+^^^^^^^^^^^^^^
+
+The emitter works on the head context, one chunk at a time, in a few cycles
+per chunk. It computes the chunk's end (the next 4 KiB transfer boundary or
+the end of the request), the page ``ka`` and offset of its first byte, and
+the two segment lengths. It waits for the valid bits of entries ``ka`` and
+``ka + 1`` when they are needed, reads both banks in one cycle and checks
+their offsets. A request that starts past its first list entries (a firmware
+transfer at a high offset) first steps over the entries it does not need,
+one per cycle.
+
+=========  ===============================================================
+Field      Value
+=========  ===============================================================
+seg0.addr  Page ``ka`` with the chunk's first offset in it
+seg0.len   Bytes of the chunk in page ``ka``
+seg1.addr  Page ``ka + 1`` at offset 0, when ``seg1.len`` is not zero
+seg1.len   The rest of the chunk (0 when it fits in page ``ka``)
+last       Set on the record that reaches the end of the request
+=========  ===============================================================
+
+For example, a 12 KiB read with PRP1 = 0x1_0000_0804 gives three records.
+The first has seg0 = (0x1_0000_0804, 2044) and seg1 = (page 1, 2052), and the
+next two have the same split over pages 1 and 2, then 2 and 3.
+
+Errors and skip
+^^^^^^^^^^^^^^^
+
+A bad status ends the request. Its record has ``last`` set and both segment
+lengths zero, and it is sent once no list read of the context is
+outstanding. The walker stops reading for a request as soon as the emitter
+has decided to end it.
+
+=============================================  ==================================
+Case                                           Status in the ending record
+=============================================  ==================================
+PRP1 not dword aligned                         PRP Offset Invalid (00h/13h), first
+                                               record
+PRP2 as a page pointer, a list entry or a      PRP Offset Invalid, in the record
+chain pointer with a nonzero offset, or PRP2   of the first chunk that needs the
+as a list pointer not qword aligned            page behind it
+List read answered poisoned, UR or CA          Data Transfer Error (00h/04h), no
+                                               later than the record of the
+                                               first chunk that needs an entry
+                                               of that read
+=============================================  ==================================
+
+``prp_skip`` abandons the head request. It is accepted whenever a request is
+in a context and must carry the head request's tag. A record that is
+already being presented is still delivered, because a valid cannot be
+withdrawn. After it comes one final record with success status, zero-length
+segments and ``last`` set, once no list read of the context is outstanding.
+tn_cmd drops every record of a skipped request.
+
+Power
+^^^^^
+
+``busy_o`` is high while a request waits for a free context, while the
+walker can issue a read or move on, while a list beat is in the pipeline and
+while the emitter can make progress or presents a record. A walker waiting
+for window room or for list data is not busy, and neither is an emitter
+waiting for entries, because the list beat that unblocks them wakes the
+clock. ``idle_o`` is high when no request is held and no list read is
+outstanding.

@@ -1,0 +1,4 @@
+tn_dma_rfifo.sv
+tn_dma_h2c.sv
+tn_dma_c2h.sv
+tn_dma.sv

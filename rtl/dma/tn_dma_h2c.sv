@@ -1,0 +1,691 @@
+// Host to slot mover
+//
+// Each chunk's host segments are cut into reads of up to 512 bytes, one per
+// 512-byte host block. Every returned beat is rotated to its buffer lanes
+// and written at once, merged with what the read's previous beat left over
+// when the lanes do not line up. Reads complete out of order, so per-read
+// state sits in a tracker indexed by the read context, and a chunk is
+// reported once its reads are back and every buffer write is answered.
+module tn_dma_h2c
+  import tn_pkg::*;
+(
+    input  logic      clk_i,
+    input  logic      rst_ni,
+    input  logic      clr_i,
+    input  logic      ret_i,
+    output logic      busy_o,
+    output logic      idle_o,
+    input  logic      chunk_valid_i,
+    output logic      chunk_ready_o,
+    input  slot_t     chunk_slot_i,
+    input  hseg_t     chunk_seg0_i,
+    input  hseg_t     chunk_seg1_i,
+    input  baddr_t    chunk_base_i,
+    output logic      hrd_valid_o,
+    input  logic      hrd_ready_i,
+    output hrd_req_t  hrd_o,
+    input  logic      hrdb_valid_i,
+    output logic      hrdb_ready_o,
+    input  hrd_beat_t hrdb_i,
+
+    output logic               m_buf_awvalid_o,
+    input  logic               m_buf_awready_i,
+    output logic [  BID_W-1:0] m_buf_awid_o,
+    output logic [BADDR_W-1:0] m_buf_awaddr_o,
+    output logic [        7:0] m_buf_awlen_o,
+    output logic [        2:0] m_buf_awsize_o,
+    output logic [        1:0] m_buf_awburst_o,
+    output logic               m_buf_wvalid_o,
+    input  logic               m_buf_wready_i,
+    output logic [ DATA_W-1:0] m_buf_wdata_o,
+    output logic [ STRB_W-1:0] m_buf_wstrb_o,
+    output logic               m_buf_wlast_o,
+    input  logic               m_buf_bvalid_i,
+    output logic               m_buf_bready_o,
+    input  logic [  BID_W-1:0] m_buf_bid_i,
+    input  logic [        1:0] m_buf_bresp_i,
+
+    output logic     evt_valid_o,
+    input  logic     evt_ready_i,
+    output dma_evt_t evt_o
+);
+
+  `include "tn_assert.svh"
+
+  localparam int unsigned CHUNKS = 1 << BID_W;
+  localparam int unsigned CHUNK_IDX_W = BID_W;
+  localparam int unsigned TRACKS = HOST_RIDS;
+  localparam int unsigned TRACK_IDX_W = $clog2(TRACKS);
+  localparam int unsigned OFF_W = PAGE_SHIFT;
+  localparam int unsigned READ_CNT_W = 5;
+  localparam int unsigned WRITE_CNT_W = 8;
+  localparam int unsigned LANE_W = 5;
+  localparam int unsigned BEAT_W = 7;
+
+  typedef logic [CHUNK_IDX_W-1:0] chunk_idx_t;
+  typedef logic [TRACK_IDX_W-1:0] track_idx_t;
+  typedef logic [LANE_W-1:0] lane_t;
+
+  typedef struct packed {
+    chunk_idx_t chunk;
+    logic [OFF_W-1:0] slot_offset;
+    lane_t first_lane;
+    lane_t last_lane;
+  } track_t;
+
+  typedef enum logic [1:0] {
+    ERR_NONE,
+    ERR_XFER,
+    ERR_INTERNAL
+  } err_e;
+
+  // ------------------------------------------------------------------
+  // Chunk table
+  // ------------------------------------------------------------------
+  logic [CHUNKS-1:0] chunk_valid_q;
+  slot_t chunk_slot_q[CHUNKS];
+  logic [BADDR_W-PAGE_SHIFT-1:0] chunk_base_q[CHUNKS];
+  logic [CHUNKS-1:0] chunk_planned_q;
+  logic [READ_CNT_W-1:0] chunk_reads_q[CHUNKS];
+  logic [WRITE_CNT_W-1:0] chunk_writes_q[CHUNKS];
+  err_e chunk_err_q[CHUNKS];
+
+  logic chunk_free_any;
+  chunk_idx_t chunk_free_idx;
+  logic chunk_done_any;
+  chunk_idx_t chunk_done_idx;
+
+  always_comb begin
+    chunk_free_any = 1'b0;
+    chunk_free_idx = '0;
+    chunk_done_any = 1'b0;
+    chunk_done_idx = '0;
+    for (int i = int'(CHUNKS) - 1; i >= 0; i--) begin
+      if (!chunk_valid_q[i]) begin
+        chunk_free_any = 1'b1;
+        chunk_free_idx = chunk_idx_t'(i);
+      end
+      if (chunk_valid_q[i] && chunk_planned_q[i] && chunk_reads_q[i] == '0 && chunk_writes_q[i] == '0) begin
+        chunk_done_any = 1'b1;
+        chunk_done_idx = chunk_idx_t'(i);
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Read planner
+  // ------------------------------------------------------------------
+  logic plan_active_q;
+  chunk_idx_t plan_chunk_q;
+  logic plan_seg1_q;
+  haddr_t plan_addr_q;
+  seglen_t plan_rem_q;
+  logic [OFF_W-1:0] plan_offset_q;
+  hseg_t plan_next_q;
+
+  logic [TRACKS-1:0] track_valid_q;
+  logic track_free_any;
+  track_idx_t track_free_idx;
+
+  logic hrd_valid_q;
+  hrd_req_t hrd_q;
+
+  logic chunk_take;
+  logic plan_step;
+  logic [9:0] step_room;
+  seglen_t step_len;
+  logic step_seg_end;
+  track_t step_track;
+
+  always_comb begin
+    track_free_any = 1'b0;
+    track_free_idx = '0;
+    for (int i = int'(TRACKS) - 1; i >= 0; i--) begin
+      if (!track_valid_q[i]) begin
+        track_free_any = 1'b1;
+        track_free_idx = track_idx_t'(i);
+      end
+    end
+  end
+
+  assign chunk_ready_o = !plan_active_q && chunk_free_any;
+  assign chunk_take = chunk_valid_i && chunk_ready_o;
+  assign plan_step = plan_active_q && track_free_any && (!hrd_valid_q || hrd_ready_i);
+
+  always_comb begin
+    step_room = 10'(HOST_RD_MAX_BYTES) - 10'(plan_addr_q[8:0]);
+    step_len  = plan_rem_q;
+    if (plan_rem_q > seglen_t'(step_room)) begin
+      step_len = seglen_t'(step_room);
+    end
+    step_seg_end = (step_len == plan_rem_q);
+    step_track.chunk = plan_chunk_q;
+    step_track.slot_offset = plan_offset_q;
+    step_track.first_lane = plan_addr_q[4:0];
+    step_track.last_lane = lane_t'(plan_addr_q[4:0] + lane_t'(step_len) - 1'b1);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      plan_active_q <= 1'b0;
+      hrd_valid_q   <= 1'b0;
+    end else if (clr_i) begin
+      plan_active_q <= 1'b0;
+      hrd_valid_q   <= 1'b0;
+    end else begin
+      if (hrd_valid_q && hrd_ready_i) begin
+        hrd_valid_q <= 1'b0;
+      end
+      if (plan_step) begin
+        hrd_valid_q <= 1'b1;
+      end
+      if (chunk_take) begin
+        plan_active_q <= (chunk_seg0_i.len != '0) || (chunk_seg1_i.len != '0);
+      end else if (plan_step && step_seg_end && (plan_seg1_q || plan_next_q.len == '0)) begin
+        plan_active_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (chunk_take) begin
+      plan_chunk_q  <= chunk_free_idx;
+      plan_offset_q <= chunk_base_i[PAGE_SHIFT-1:0];
+      if (chunk_seg0_i.len != '0) begin
+        plan_seg1_q <= 1'b0;
+        plan_addr_q <= chunk_seg0_i.addr;
+        plan_rem_q  <= chunk_seg0_i.len;
+        plan_next_q <= chunk_seg1_i;
+      end else begin
+        plan_seg1_q <= 1'b1;
+        plan_addr_q <= chunk_seg1_i.addr;
+        plan_rem_q  <= chunk_seg1_i.len;
+        plan_next_q <= '0;
+      end
+    end else if (plan_step) begin
+      plan_offset_q <= plan_offset_q + OFF_W'(step_len);
+      if (step_seg_end) begin
+        plan_seg1_q <= 1'b1;
+        plan_addr_q <= plan_next_q.addr;
+        plan_rem_q  <= plan_next_q.len;
+      end else begin
+        plan_addr_q[OFF_W-1:0] <= plan_addr_q[OFF_W-1:0] + OFF_W'(step_len);
+        plan_rem_q <= plan_rem_q - step_len;
+      end
+    end
+    if (plan_step) begin
+      hrd_q.addr <= plan_addr_q;
+      hrd_q.len  <= blen_t'((10'(plan_addr_q[4:0]) + 10'(step_len) - 1'b1) >> 5);
+      hrd_q.ctx  <= rctx_t'(track_free_idx);
+    end
+  end
+
+  assign hrd_valid_o = hrd_valid_q;
+  assign hrd_o = hrd_q;
+
+  // ------------------------------------------------------------------
+  // Read trackers
+  // ------------------------------------------------------------------
+  track_t track_rdata;
+  logic [3:0] track_beat_q[TRACKS];
+  track_idx_t beat_track;
+  logic beat_take;
+
+  assign beat_track = track_idx_t'(hrdb_i.ctx);
+
+  tn_ram_1r1w #(
+      .DEPTH(TRACKS),
+      .WIDTH($bits(track_t))
+  ) u_track (
+      .clk_i  (clk_i),
+      .ret_i  (ret_i),
+      .we_i   (plan_step && !ret_i),
+      .waddr_i(track_free_idx),
+      .wdata_i(step_track),
+      .re_i   (beat_take && !ret_i),
+      .raddr_i(beat_track),
+      .rdata_o(track_rdata)
+  );
+
+  // ------------------------------------------------------------------
+  // Beat pipeline
+  // ------------------------------------------------------------------
+  // Tracker lookup, then rotation and buffer write
+  logic s1_valid_q;
+  data_t s1_data_q;
+  track_idx_t s1_track_q;
+  logic s1_last_q;
+  logic s1_bad_q;
+  logic [3:0] s1_beat_q;
+
+  logic s2_valid_q;
+  data_t s2_data_q;
+  track_idx_t s2_track_q;
+  chunk_idx_t s2_chunk_q;
+  logic s2_last_q;
+  logic s2_bad_q;
+  logic [LANE_W-1:0] s2_rot_q;
+  logic [BEAT_W-1:0] s2_beat_q;
+  strb_t s2_mask0_q;
+  strb_t s2_mask1_q;
+  logic s2_second_q;
+
+  typedef struct packed {
+    chunk_idx_t id;
+    baddr_t addr;
+    logic two;
+  } aw_t;
+
+  typedef struct packed {
+    data_t data;
+    strb_t strb;
+    logic  last;
+  } w_t;
+
+  aw_t aw_in, aw_out;
+  w_t w_in, w_out;
+  logic aw_out_valid;
+  logic w_out_valid;
+  logic [1:0] aw_count;
+  logic [1:0] w_count;
+
+  logic s1_move;
+  logic s2_done;
+  logic s2_push_aw;
+  logic s2_push_w;
+  logic aw_in_ready;
+  logic w_in_ready;
+
+  assign s1_move = s1_valid_q && (!s2_valid_q || s2_done);
+  assign hrdb_ready_o = !s1_valid_q || s1_move;
+  assign beat_take = hrdb_valid_i && hrdb_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q  <= 1'b0;
+      s2_valid_q  <= 1'b0;
+      s2_second_q <= 1'b0;
+    end else if (clr_i) begin
+      s1_valid_q  <= 1'b0;
+      s2_valid_q  <= 1'b0;
+      s2_second_q <= 1'b0;
+    end else begin
+      if (beat_take) begin
+        s1_valid_q <= 1'b1;
+      end else if (s1_move) begin
+        s1_valid_q <= 1'b0;
+      end
+      if (s1_move) begin
+        s2_valid_q  <= 1'b1;
+        s2_second_q <= 1'b0;
+      end else if (s2_done) begin
+        s2_valid_q  <= 1'b0;
+        s2_second_q <= 1'b0;
+      end else if (s2_push_aw && aw_in.two) begin
+        s2_second_q <= 1'b1;
+      end
+    end
+  end
+
+  // Slot position of the beat's lane 0, modulo 4 KiB. The first beat of an
+  // unaligned read starts at slot beat -1, which wraps to 127 here and is
+  // never written because its lanes are all masked.
+  logic [OFF_W-1:0] s1_pos;
+  strb_t s1_host_mask;
+  strb_t s1_rot_mask;
+  strb_t s1_upper;
+  logic [LANE_W-1:0] s1_rot;
+
+  always_comb begin
+    s1_pos = track_rdata.slot_offset - OFF_W'(track_rdata.first_lane) + OFF_W'({s1_beat_q, 5'b0});
+    s1_rot = s1_pos[LANE_W-1:0];
+    s1_host_mask = '1;
+    if (s1_beat_q == '0) begin
+      s1_host_mask = s1_host_mask << track_rdata.first_lane;
+    end
+    if (s1_last_q) begin
+      s1_host_mask = s1_host_mask & (strb_t'('1) >> (5'd31 - track_rdata.last_lane));
+    end
+    s1_rot_mask = (s1_host_mask << s1_rot) | (s1_host_mask >> (6'd32 - 6'(s1_rot)));
+    s1_upper = strb_t'('1) << s1_rot;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat_take) begin
+      s1_data_q  <= hrdb_i.data;
+      s1_track_q <= beat_track;
+      s1_last_q  <= hrdb_i.last;
+      s1_bad_q   <= (hrdb_i.resp != HRESP_OK);
+      s1_beat_q  <= track_beat_q[beat_track];
+    end
+    if (s1_move) begin
+      s2_data_q  <= s1_data_q;
+      s2_track_q <= s1_track_q;
+      s2_chunk_q <= track_rdata.chunk;
+      s2_last_q  <= s1_last_q;
+      s2_bad_q   <= s1_bad_q;
+      s2_rot_q   <= s1_rot;
+      s2_beat_q  <= s1_pos[BEAT_W+4:5];
+      s2_mask0_q <= s1_rot_mask & s1_upper;
+      s2_mask1_q <= s1_rot_mask & ~s1_upper;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      track_valid_q <= '0;
+      for (int i = 0; i < int'(TRACKS); i++) begin
+        track_beat_q[i] <= '0;
+      end
+    end else if (clr_i) begin
+      track_valid_q <= '0;
+      for (int i = 0; i < int'(TRACKS); i++) begin
+        track_beat_q[i] <= '0;
+      end
+    end else begin
+      if (plan_step) begin
+        track_valid_q[track_free_idx] <= 1'b1;
+      end
+      if (s1_move && s1_last_q) begin
+        track_valid_q[s1_track_q] <= 1'b0;
+      end
+      if (beat_take) begin
+        track_beat_q[beat_track] <= hrdb_i.last ? 4'd0 : track_beat_q[beat_track] + 1'b1;
+      end
+    end
+  end
+
+
+  // Rotation into slot lanes
+  data_t s2_rotated;
+  logic [BADDR_W-PAGE_SHIFT-1:0] s2_base;
+
+  always_comb begin
+    s2_rotated = (s2_data_q << {s2_rot_q, 3'b000})
+        | (s2_data_q >> ({1'b0, ~s2_rot_q, 3'b000} + 9'd8));
+    s2_base = chunk_base_q[s2_chunk_q];
+  end
+
+  // A host beat that is not lane aligned fills the top of one slot beat and
+  // the bottom of the next. We hold that bottom part as a carry and merge it
+  // with the next beat of the same read, so a read costs one buffer beat
+  // per host beat. A beat of another read flushes the carry first, and the
+  // last beat of a read writes its carry at once as a second burst beat.
+  logic carry_valid_q;
+  track_idx_t carry_track_q;
+  chunk_idx_t carry_chunk_q;
+  logic [BEAT_W-1:0] carry_beat_q;
+  data_t carry_data_q;
+  strb_t carry_mask_q;
+
+  logic carry_same;
+  logic carry_flush;
+  data_t low_data;
+  strb_t low_mask;
+  logic low_has;
+  logic high_has;
+  logic s2_two;
+  logic carry_load;
+  logic carry_clear;
+
+  always_comb begin
+    carry_same  = carry_valid_q && (carry_track_q == s2_track_q);
+    carry_flush = s2_valid_q && !s2_second_q && carry_valid_q && !carry_same && !s2_bad_q;
+    for (int unsigned lane = 0; lane < STRB_W; lane++) begin
+      low_data[8*lane+:8] = (carry_same && carry_mask_q[lane]) ? carry_data_q[8*lane+:8]
+          : s2_rotated[8*lane+:8];
+    end
+    low_mask = s2_mask0_q | (carry_same ? carry_mask_q : '0);
+    low_has  = (low_mask != '0);
+    high_has = (s2_mask1_q != '0);
+    s2_two   = s2_last_q && low_has && high_has;
+  end
+
+  // An errored beat writes nothing and drops its read's carry
+  always_comb begin
+    s2_push_aw = 1'b0;
+    s2_push_w = 1'b0;
+    s2_done = 1'b0;
+    carry_load = 1'b0;
+    carry_clear = 1'b0;
+    aw_in = '0;
+    w_in = '0;
+    if (s2_valid_q) begin
+      if (s2_bad_q) begin
+        s2_done = 1'b1;
+        carry_clear = carry_same;
+      end else if (s2_second_q) begin
+        w_in = '{data: s2_rotated, strb: s2_mask1_q, last: 1'b1};
+        if (w_in_ready) begin
+          s2_push_w = 1'b1;
+          s2_done   = 1'b1;
+        end
+      end else if (carry_flush) begin
+        aw_in = '{
+            id: carry_chunk_q,
+            addr: {chunk_base_q[carry_chunk_q], carry_beat_q, 5'b0},
+            two: 1'b0
+        };
+        w_in = '{data: carry_data_q, strb: carry_mask_q, last: 1'b1};
+        if (aw_in_ready && w_in_ready) begin
+          s2_push_aw  = 1'b1;
+          s2_push_w   = 1'b1;
+          carry_clear = 1'b1;
+        end
+      end else if (low_has || (s2_last_q && high_has)) begin
+        aw_in.id   = s2_chunk_q;
+        aw_in.addr = {s2_base, low_has ? s2_beat_q : s2_beat_q + 1'b1, 5'b0};
+        aw_in.two  = s2_two;
+        w_in.data  = low_has ? low_data : s2_rotated;
+        w_in.strb  = low_has ? low_mask : s2_mask1_q;
+        w_in.last  = !s2_two;
+        if (aw_in_ready && w_in_ready) begin
+          s2_push_aw = 1'b1;
+          s2_push_w = 1'b1;
+          s2_done = !s2_two;
+          carry_load = !s2_last_q && high_has;
+          carry_clear = s2_last_q || !high_has;
+        end
+      end else begin
+        // Nothing for this slot beat yet, only a carry for the next one
+        s2_done = 1'b1;
+        carry_load = !s2_last_q && high_has;
+        carry_clear = !carry_load;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      carry_valid_q <= 1'b0;
+    end else if (clr_i) begin
+      carry_valid_q <= 1'b0;
+    end else if (carry_load) begin
+      carry_valid_q <= 1'b1;
+    end else if (carry_clear) begin
+      carry_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (carry_load) begin
+      carry_track_q <= s2_track_q;
+      carry_chunk_q <= s2_chunk_q;
+      carry_beat_q  <= s2_beat_q + 1'b1;
+      carry_data_q  <= s2_rotated;
+      carry_mask_q  <= s2_mask1_q;
+    end
+  end
+
+
+  tn_fifo #(
+      .WIDTH($bits(aw_t)),
+      .DEPTH(2)
+  ) u_aw_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clr_i      (clr_i),
+      .in_valid_i (s2_push_aw),
+      .in_ready_o (aw_in_ready),
+      .in_data_i  (aw_in),
+      .out_valid_o(aw_out_valid),
+      .out_ready_i(m_buf_awready_i),
+      .out_data_o (aw_out),
+      .count_o    (aw_count)
+  );
+
+  tn_fifo #(
+      .WIDTH($bits(w_t)),
+      .DEPTH(2)
+  ) u_w_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clr_i      (clr_i),
+      .in_valid_i (s2_push_w),
+      .in_ready_o (w_in_ready),
+      .in_data_i  (w_in),
+      .out_valid_o(w_out_valid),
+      .out_ready_i(m_buf_wready_i),
+      .out_data_o (w_out),
+      .count_o    (w_count)
+  );
+
+  assign m_buf_awvalid_o = aw_out_valid;
+  assign m_buf_awid_o = aw_out.id;
+  assign m_buf_awaddr_o = aw_out.addr;
+  assign m_buf_awlen_o = {7'b0, aw_out.two};
+  assign m_buf_awsize_o = 3'd5;
+  assign m_buf_awburst_o = 2'b01;
+  assign m_buf_wvalid_o = w_out_valid;
+  assign m_buf_wdata_o = w_out.data;
+  assign m_buf_wstrb_o = w_out.strb;
+  assign m_buf_wlast_o = w_out.last;
+  assign m_buf_bready_o = 1'b1;
+
+  // ------------------------------------------------------------------
+  // Chunk accounting
+  // ------------------------------------------------------------------
+  logic evt_valid_q;
+  dma_evt_t evt_q;
+  logic evt_load;
+  logic s2_read_done;
+
+  assign evt_load = chunk_done_any && (!evt_valid_q || evt_ready_i);
+  assign s2_read_done = s2_done && s2_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chunk_valid_q <= '0;
+      chunk_planned_q <= '0;
+      evt_valid_q <= 1'b0;
+      for (int i = 0; i < int'(CHUNKS); i++) begin
+        chunk_reads_q[i]  <= '0;
+        chunk_writes_q[i] <= '0;
+        chunk_err_q[i]    <= ERR_NONE;
+      end
+    end else if (clr_i) begin
+      chunk_valid_q <= '0;
+      chunk_planned_q <= '0;
+      evt_valid_q <= 1'b0;
+      for (int i = 0; i < int'(CHUNKS); i++) begin
+        chunk_reads_q[i]  <= '0;
+        chunk_writes_q[i] <= '0;
+        chunk_err_q[i]    <= ERR_NONE;
+      end
+    end else begin
+      if (evt_valid_q && evt_ready_i) begin
+        evt_valid_q <= 1'b0;
+      end
+      if (evt_load) begin
+        evt_valid_q <= 1'b1;
+      end
+
+      for (int i = 0; i < int'(CHUNKS); i++) begin
+        logic read_up, read_down, write_up, write_down;
+        read_up = plan_step && plan_chunk_q == chunk_idx_t'(i);
+        read_down = s2_read_done && s2_chunk_q == chunk_idx_t'(i);
+        write_up = s2_push_aw && aw_in.id == chunk_idx_t'(i);
+        write_down = m_buf_bvalid_i && m_buf_bid_i == chunk_idx_t'(i);
+        if (read_up && !read_down) begin
+          chunk_reads_q[i] <= chunk_reads_q[i] + 1'b1;
+        end else if (!read_up && read_down) begin
+          chunk_reads_q[i] <= chunk_reads_q[i] - 1'b1;
+        end
+        if (write_up && !write_down) begin
+          chunk_writes_q[i] <= chunk_writes_q[i] + 1'b1;
+        end else if (!write_up && write_down) begin
+          chunk_writes_q[i] <= chunk_writes_q[i] - 1'b1;
+        end
+        if (chunk_err_q[i] == ERR_NONE) begin
+          if (s2_valid_q && s2_bad_q && s2_chunk_q == chunk_idx_t'(i)) begin
+            chunk_err_q[i] <= ERR_XFER;
+          end else if (write_down && m_buf_bresp_i != 2'b00) begin
+            chunk_err_q[i] <= ERR_INTERNAL;
+          end
+        end
+      end
+
+      if (plan_step && step_seg_end && (plan_seg1_q || plan_next_q.len == '0)) begin
+        chunk_planned_q[plan_chunk_q] <= 1'b1;
+      end
+      if (evt_load) begin
+        chunk_valid_q[chunk_done_idx]   <= 1'b0;
+        chunk_planned_q[chunk_done_idx] <= 1'b0;
+        chunk_err_q[chunk_done_idx]     <= ERR_NONE;
+      end
+      if (chunk_take) begin
+        chunk_valid_q[chunk_free_idx]   <= 1'b1;
+        chunk_planned_q[chunk_free_idx] <= (chunk_seg0_i.len == '0) && (chunk_seg1_i.len == '0);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (chunk_take) begin
+      chunk_slot_q[chunk_free_idx] <= chunk_slot_i;
+      chunk_base_q[chunk_free_idx] <= chunk_base_i[BADDR_W-1:PAGE_SHIFT];
+    end
+    if (evt_load) begin
+      evt_q.slot <= chunk_slot_q[chunk_done_idx];
+      evt_q.h2c  <= 1'b1;
+      case (chunk_err_q[chunk_done_idx])
+        ERR_XFER: evt_q.status <= mk_status(SCT_GENERIC, SC_DATA_XFER_ERROR, 1'b0);
+        ERR_INTERNAL: evt_q.status <= mk_status(SCT_GENERIC, SC_INTERNAL_ERROR, 1'b0);
+        ERR_NONE: evt_q.status <= STATUS_OK;
+        default: evt_q.status <= STATUS_OK;
+      endcase
+    end
+  end
+
+  assign evt_valid_o = evt_valid_q;
+  assign evt_o = evt_q;
+
+  // ------------------------------------------------------------------
+  // Status
+  // ------------------------------------------------------------------
+  assign busy_o = (plan_active_q && track_free_any) || hrd_valid_q || s1_valid_q || s2_valid_q
+      || aw_out_valid || w_out_valid || evt_valid_q || chunk_done_any;
+  assign idle_o = !plan_active_q && !hrd_valid_q && !s1_valid_q && !s2_valid_q && !carry_valid_q
+      && (aw_count == '0) && (w_count == '0) && !evt_valid_q && (chunk_valid_q == '0);
+
+  // ------------------------------------------------------------------
+  // Checks
+  // ------------------------------------------------------------------
+  `TN_ASSERT_HANDSHAKE(HrdStable, hrd_valid_o, hrd_ready_i, hrd_o, clk_i, rst_ni && !clr_i)
+  `TN_ASSERT_HANDSHAKE(EvtStable, evt_valid_o, evt_ready_i, evt_o, clk_i, rst_ni && !clr_i)
+  `TN_ASSERT_IMPL(ReadIn512, hrd_valid_o, (5'(hrd_o.addr[8:5]) + 5'(hrd_o.len)) < 5'd16, clk_i,
+                  rst_ni)
+  `TN_ASSERT_IMPL(BeatHasTracker, hrdb_valid_i, track_valid_q[beat_track], clk_i, rst_ni)
+  `TN_ASSERT_IMPL(BResponseHasChunk, m_buf_bvalid_i,
+                  chunk_valid_q[m_buf_bid_i] && chunk_writes_q[m_buf_bid_i] != '0, clk_i, rst_ni)
+  `TN_ASSERT_IMPL(WriteInPage, s2_push_aw, 8'(aw_in.addr[PAGE_SHIFT-1:5]) + 8'(aw_in.two) < 8'd128,
+                  clk_i, rst_ni)
+  `TN_ASSERT_IMPL(CarryIsNextBeat, s2_valid_q && carry_same, carry_beat_q == s2_beat_q, clk_i,
+                  rst_ni)
+  `TN_ASSERT_IMPL(
+      BufferInPage, chunk_valid_i,
+      14'(chunk_base_i[PAGE_SHIFT-1:0]) + 14'(chunk_seg0_i.len) + 14'(chunk_seg1_i.len) <= 14'(PAGE_BYTES),
+      clk_i, rst_ni)
+  `TN_ASSERT_IMPL(PlanHasChunk, plan_active_q, chunk_valid_q[plan_chunk_q], clk_i, rst_ni)
+
+endmodule

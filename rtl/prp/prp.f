@@ -1,0 +1,3 @@
+tn_prp_pkg.sv
+tn_prp_list.sv
+tn_prp.sv

@@ -1,0 +1,229 @@
+tn_qtab
+~~~~~~~
+
+tn_qtab holds the state of every queue. The SQ table and the CQ table each
+sit in a 129-word ``tn_ram_1r1w``, and the bits that other units or a
+one-cycle clear need sit in flops beside them. Every change to a queue is one
+operation of the SQ pipeline or the CQ pipeline. Each pipeline starts one
+operation a cycle, and the two run side by side.
+
+The RTL is split into ``tn_qtab`` (sources, results, drain events and the
+pending vector), ``tn_qtab_sq`` and ``tn_qtab_cq`` (one pipeline each) and
+``tn_qtab_pkg`` (table words, operations and results).
+
+State
+^^^^^
+
+Queue bases are 4 KiB aligned, so the tables keep base bits [63:12] only.
+Sizes are stored as entries minus one, as the host writes them.
+
+============  ===========================================================
+Table word    Fields
+============  ===========================================================
+SQ (137 b)    base, size, CQID, class, tail, issue head, consumed head,
+              outstanding count (11 bits)
+CQ (110 b)    base, size, vector, IEN, tail, phase, head
+============  ===========================================================
+
+=====================  ======================================================
+Flops per queue        Use
+=====================  ======================================================
+SQ exists, CQ exists   Cleared by a controller clear and by a delete
+SQ nonempty            Tail differs from the issue head
+SQ granted             Set on the grant handshake, cleared by the reserve reply
+SQ blocked             The last reserve found its CQ full, parked or out of room
+SQ class, SQ CQID      Copies of the table fields for tn_arb and the reserve
+CQ waiting             A post failed, and no head doorbell has come since
+CQ free                Entries the host has released and we have not posted
+CQ in flight           Commands reserved for the CQ and not yet posted
+=====================  ======================================================
+
+The pending vector for tn_arb is
+
+``pending = exists & nonempty & ~granted & ~blocked & fetch_en & tags``
+
+where ``tags`` is ``admin_tag_avail_i`` for SQ 0 and ``io_tag_avail_i`` for
+the others. It comes straight from the flops through one AND per bit.
+
+Pipeline
+^^^^^^^^
+
+Both pipelines have the same four stages.
+
+=======  ==================================================================
+Stage    Work
+=======  ==================================================================
+0        Pick one source, read the table word
+1        Take the newest copy of the entry, prepare the reserve limits
+2        Take the newest copy again, run the operation
+3        Write the table, update the flops, present the result
+=======  ==================================================================
+
+The RAM returns the old word when it is read and written in the same cycle,
+so an operation can miss the writes of the three operations ahead of it. In
+stage 1 we take the entry from the stage 3 register if it holds the same
+queue, else from a register that keeps the last word written, else from the
+RAM. In stage 2 we check the stage 3 register once more, which covers the
+operation that was one stage ahead. Every path into the merge starts at a
+flop, so the operation itself has most of stage 2.
+
+For example, tn_cq posts to CQ 5 in cycles 10 and 11. The first post reads
+tail 3 and writes tail 4 in cycle 13. The second reads the RAM in cycle 11
+and gets tail 3, but in cycle 13 its stage 2 finds the first post in stage 3
+and uses tail 4. Both posts get their own entry.
+
+Sources are taken in a fixed order, highest first:
+
+- SQ pipeline: admin load, doorbell, reserve, fetch-done, SQ head access,
+  queue creation, firmware access.
+- CQ pipeline: admin load, doorbell, post, queue creation, firmware access.
+
+Doorbells go ahead of posts so that a stream of posts can never hold back the
+head update that frees a full CQ. A reserve is held at stage 0 while stage 1
+holds another reserve or any operation on the same SQ. The reserve limits
+are prepared in stage 1, and this keeps them exact, so reserves start at
+most every other cycle. Queue creation and firmware accesses are kept in a
+register from their handshake to their result, and one of each is taken at a
+time.
+
+Results leave stage 3 three cycles after the handshake. A doorbell accepted
+in cycle 0 changes the pending vector in cycle 4.
+
+Operations
+^^^^^^^^^^
+
+========================  ==================================================
+Operation                 Effect
+========================  ==================================================
+SQ tail doorbell          Checks and sets the tail.
+CQ head doorbell          Checks and sets the head, adds the released
+                          entries to CQ free, and clears the waiting bit with
+                          a drain event if it was set.
+Reserve                   Returns count, issue head, entry address and CQID,
+                          advances the issue head, adds count to the
+                          outstanding count and to CQ in flight, and clears
+                          the granted bit.
+Fetch-done                Advances the consumed head by count, with wrap.
+SQ head read (dec = 0)    Returns the consumed head on ``sqh_rsp``.
+SQ head dec (dec = 1)     Takes one from the outstanding count. No response.
+Post                      See below.
+Create SQ, create CQ      See below.
+Admin load                Writes SQ 0 and CQ 0 from ASQ, ACQ and AQA.
+Firmware read, write      See below.
+========================  ==================================================
+
+A doorbell while ``rdy_i`` is 0 is accepted and ignored. Otherwise a
+doorbell that fails a check is dropped and ``dberr_valid_o`` pulses once
+with the reason.
+
+======  ================  ===================================================
+Reason  Name              Condition
+======  ================  ===================================================
+0       DBERR_NO_QUEUE    The queue does not exist or its QID is past the
+                          last queue
+1       DBERR_RANGE       The value is above the stored size
+2       DBERR_CQ_HEAD     The new CQ head is not between the old head and the
+                          tail, going forward with wrap
+======  ================  ===================================================
+
+**Reserve.** The count is the smallest of:
+
+- ``max_count`` from tn_sqf,
+- the entries from the issue head to the tail,
+- the entries from the issue head to the end of the queue,
+- the entries left in the 4 KiB page, 64 minus issue head [5:0],
+- the CQ room (below).
+
+A queue that does not exist gives 0, and a count of 0 changes nothing but
+the granted bit. For example, an SQ of 256 entries with the issue head at 60
+and the tail at 100 gives 4 for a grant of 8, because entry 64 starts a new
+page. The next reserve then starts at entry 64 at base + 0x1000.
+
+**CQ room.** One full CQ must not hold every I/O tag, so a CQ may have at
+most its free entries plus 7 commands in flight. The room is
+``free + 7 - in_flight`` clipped to 0 to 8, and it is 0 while the CQ's
+waiting bit or its ``cq_parked_i`` bit is set. A post takes one from both
+free and in flight, so only a reserve (in flight grows) and a head doorbell
+(free grows) move the room. For example, a new CQ of 8 entries has 7 free,
+so its SQs can reserve 8 and then 6, and a third reserve gets 0 until the
+host releases entries. The reserve adds to in flight at the end of stage 2,
+and the next reserve reads it in its stage 1 one cycle later at the earliest.
+
+**Blocked SQs.** A reserve that gets 0 because of the CQ room sets the SQ's
+blocked bit, which takes the SQ out of the pending vector. Every blocked bit
+clears when any CQ head doorbell is accepted, a CQ is created or a
+``cq_parked_i`` bit falls, and each SQ then tries again. An unblocking event
+that happens between the reserve's stage 1 and stage 3 stops it from setting
+the bit, so no SQ can miss its release.
+
+**Post.** The full check and the tail advance are one operation. If the
+tail plus one (with wrap) equals the head, the post fails and sets the
+waiting bit. Otherwise it returns ``base + tail * 16`` with the current phase,
+the vector and IEN, and advances the tail, flipping the phase on wrap. A post
+to a CQ that does not exist fails and changes nothing. The ``drain`` flag of
+the request is not looked at.
+
+**Drain events.** A head doorbell that clears a waiting bit sets a drain
+pending bit for that CQ. The lowest-numbered pending CQ is offered on the
+``drain`` channel, held until taken. Two drain events for one CQ that meet
+before the first is taken are sent once.
+
+**Admin load.** A rising edge on ``adm_load_i`` loads SQ 0 (base ASQ, size
+ASQS, CQID 0, urgent class) and CQ 0 (base ACQ, size ACQS, vector 0, IEN 1,
+phase 1) in one cycle of both pipelines, and ``adm_load_done_o`` pulses four
+cycles after the edge.
+
+Queue creation
+^^^^^^^^^^^^^^
+
+tn_cmd has already checked the fields. We check the tables.
+
+=================================  ============================================
+Request                            Status (SCT 1, DNR set unless success)
+=================================  ============================================
+Either, QID 0, past the last       Invalid Queue Identifier
+queue, or the queue exists
+Create SQ whose CQ is 0, past the  Completion Queue Invalid
+last queue, or does not exist
+Otherwise                          Success. Pointers and counts start at zero,
+                                   the CQ phase at 1 and CQ free at its size.
+=================================  ============================================
+
+Firmware access
+^^^^^^^^^^^^^^^
+
+The register bus reaches the tables at 0x4000 to 0x7FFF with the layout of
+the APB queue table section. An access runs through the pipeline of its
+table like any other operation, so it sees every operation before it.
+Writes to BASE, SIZE and CFG of a queue that does not exist are taken. A CFG
+write with exists set then creates the queue the same way as queue creation,
+without the checks. On a queue that exists the only write taken is CFG with
+exists clear, which deletes it. Other writes to BASE, SIZE or CFG answer
+with ``err``, and writes to the read-only fields are ignored. A queue number
+past the last queue answers with ``err`` and reads zero. If a controller
+clear flushes an access from the pipeline, it is answered with zero in the
+next cycle so the register bus never hangs.
+
+Clear, power and checks
+^^^^^^^^^^^^^^^^^^^^^^^
+
+``clr_i`` empties both pipelines and clears every flop listed above, the
+drain bits and the held requests. The tables keep their contents, which no
+one reads before the queues are created again. ``busy_o`` is high while a
+pipeline stage is full, a load, creation or firmware access is open, a drain
+event is pending, or ``cq_parked_i`` differs from our copy of it.
+
+The assertions check one reserve in stage 1, reserve counts within the grant
+and the CQ room, no grant of an SQ that is already granted, outstanding and
+in-flight counts that never wrap, CQ free within the CQ size, drain
+handshake stability and a pending vector only for existing SQs.
+
+Limits
+^^^^^^
+
+- The fixed source order can delay queue creation and firmware accesses
+  while posts or SQ head accesses arrive every cycle. The completion rate
+  bounds that in practice.
+- When an SQE read fails, its entries are never posted, so their CQ keeps
+  them in flight until the next controller clear. The controller is in fatal
+  status by then.

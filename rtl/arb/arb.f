@@ -1,0 +1,2 @@
+tn_arb_pick.sv
+tn_arb.sv

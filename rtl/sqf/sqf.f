@@ -1,0 +1,2 @@
+tn_sqf_tags.sv
+tn_sqf.sv

@@ -122,7 +122,13 @@ Offset      Name        Access  Fields
                                 k = 0 to 4. Reset 0.
 ==========  ==========  ======  ===========================================
 
-The admin vector (0) never coalesces.
+The admin vector (0) never coalesces. A vector fires at once when its
+VEC_CD bit is set, when COAL.TIME is 0, or when counting the new CQE it has
+aggregated more than COAL.THR CQEs (THR is 0-based). Otherwise its timer is
+open, and the coalesced message is sent between ``(TIME - 1) * COAL_TICK +
+1`` and ``TIME * COAL_TICK + 130`` cycles after the first CQE it covers, plus
+any wait for the host write port. With the reset values every CQE sends one
+message.
 
 Namespace table
 ~~~~~~~~~~~~~~~

@@ -1,0 +1,184 @@
+tn_hif
+~~~~~~
+
+tn_hif owns the host AXI4 master. Three units read host memory through it
+(tn_sqf for submission entries, tn_prp for PRP lists, tn_dma for data) and
+three write through it (tn_dma for data, tn_cq for completion entries, tn_irq
+for MSI-X messages). The read side hands out read IDs and routes R beats back
+to their owner. The write side keeps every write on AWID 0 and makes the order
+in which it accepts requests the order the host sees them. The unit holds no
+RAM. Its state is about 4,300 flops, half of them the contexts of the reads
+in flight.
+
+The RTL is split into ``tn_hif`` (the shell and the run flag),
+``tn_hif_rd``, ``tn_hif_wr`` and ``tn_hif_rr``, a three-way round-robin
+picker that both sides use.
+
+Reads
+^^^^^
+
+Read IDs
+""""""""
+
+We have 64 read IDs. IDs 0 to 3 are kept for tn_sqf and tn_prp, so a
+submission fetch or a PRP list read never waits for a data read to finish.
+IDs 4 to 63 are shared. Every ID has a two-deep owner FIFO whose entries hold
+the owning client and the client's 16-bit context, and a count of 0, 1 or 2
+reads outstanding.
+
+An ID is chosen in the cycle the request is granted, with a find-first-set
+over the 64 count-is-zero bits. The rules are:
+
+=========================  ================================================
+Client                     ID it gets
+=========================  ================================================
+tn_sqf, tn_prp             The lowest free ID. The reserved IDs come first
+                           because they are the lowest, then free shared
+                           IDs. A control read is never placed behind
+                           another read.
+tn_dma                     The lowest free shared ID. If none is free, the
+                           lowest shared ID that has exactly one read
+                           outstanding and whose owner is tn_dma. The new
+                           read is queued behind the old one.
+=========================  ================================================
+
+The second rule is how tn_dma keeps 64 reads of 512 bytes in flight on 60
+IDs. AXI returns reads of one ID in order, so the owner FIFO of that ID
+always knows whose beats come next. A client is eligible for arbitration only
+while an ID is available to it, so a request is never accepted without one.
+tn_dma limits its own number of outstanding reads, and tn_hif does not count
+them.
+
+AR path
+"""""""
+
+The three clients are arbitrated round robin, one grant a cycle. The granted
+request and its ID go into a two-entry AR buffer (``tn_fifo``), whose ready
+is a registered full flag, so nothing on the host side reaches a client's
+ready combinationally. A request accepted in cycle ``t`` is on ``m_host_ar*``
+in cycle ``t + 1`` when the buffer was empty. Every read is INCR with 32-byte
+beats, ``ARLEN`` is the client's beat count minus one, and the address is
+passed through unchanged (it may be unaligned).
+
+R path
+""""""
+
+R beats enter a two-entry skid buffer, so ``m_host_rready_o`` is also a
+registered flag. The beat at the head of the buffer looks up the owner FIFO
+of its ID and moves into a routing register together with the owning client
+and the context of the read at the head of that FIFO. The beat is offered
+from the routing register to its owner only, and waits there until the owner
+takes it, so R is back-pressured only by the owner's ``hrdb`` ready. The
+beat that carries RLAST pops the owner FIFO when it is taken.
+
+The routing register splits the owner lookup from the owner FIFO update,
+which would not fit one cycle together. When the routing register hands over
+the last beat of a read in the same cycle as the next beat of that ID does
+its lookup, the lookup skips the read that is just finishing. A beat reaches
+its client two cycles after it was taken from the host port, and one beat a
+cycle can flow.
+
+The response code is mapped per beat:
+
+=============  ==============  ==============
+RRESP          RUSER (poison)  hresp
+=============  ==============  ==============
+OKAY, EXOKAY   0               HRESP_OK
+OKAY, EXOKAY   1               HRESP_POISON
+SLVERR         any             HRESP_CA
+DECERR         any             HRESP_UR
+=============  ==============  ==============
+
+Writes
+^^^^^^
+
+Every client raises a write request only when it holds all of its beats, and
+then supplies exactly ``len + 1`` beats on ``hwrb``. Requests are arbitrated
+round robin, one burst per grant. An accepted request goes into a four-entry
+ring with three pointers:
+
+- the accept pointer, where new requests are written,
+- the AW pointer, the next burst to issue on ``m_host_aw*``,
+- the W pointer, the burst whose beats are being moved.
+
+AW is issued straight from the ring, so AW order is acceptance order. The W
+pointer only takes beats for a burst whose AW has already been issued, and
+only from the client that owns that burst. The beats pass a two-entry W
+buffer on their way to ``m_host_w*``. We generate ``WLAST`` from our own beat
+count and check the client's ``last`` against it.
+
+Because no later burst can overtake an earlier one, the ordering chain of the
+design holds without any help from tn_hif beyond keeping its queue in order.
+tn_cq asks for a CQE write only after tn_hif has accepted the command's data
+bursts, and tn_irq asks for a message only after its CQE was accepted. For
+example, tn_dma's last 256-byte burst of a read command is accepted in cycle
+10 and the CQE request in cycle 11. The CQE then sits one entry behind the
+data burst in the ring, its AW goes out after the data AW and its W beat after
+the data's eight W beats.
+
+A request accepted in cycle ``t`` is on ``m_host_aw*`` in cycle ``t + 1``
+when the ring holds nothing older.
+
+B responses
+"""""""""""
+
+We count writes whose AW has been issued and whose B has not come back, with
+a 10-bit counter. AW is held back at 1,023 outstanding writes so the counter
+never wraps. ``m_host_bready_o`` is high whenever the unit is out of reset.
+Any B other than OKAY pulses ``evt_host_wr_err_o``, which sets CSTS.CFS. A
+posted write cannot be tied to a command, so nothing else is done with it.
+
+Stray responses
+^^^^^^^^^^^^^^^
+
+An R beat whose ID has no read outstanding, or a B response with a nonzero
+BID or with no write outstanding, is taken and dropped, and
+``evt_stray_o`` pulses once for it. This guards against a host side that was
+not reset together with us. A stray beat on an ID that we have just handed
+out again cannot be told apart from a real one.
+
+Reset, clear and power
+^^^^^^^^^^^^^^^^^^^^^^
+
+``rst_ni`` resets all control state. ``m_host_rready_o`` and
+``m_host_bready_o`` stay low until the first clock edge after reset, and the
+flag that raises them keeps ``busy_o`` high until then, so the gated clock
+runs for that edge.
+
+``clr_i`` returns the ID pool, the ring, the buffers and the counters to
+their reset state in one cycle. It must come only while ``idle_o`` is high,
+because a clear with a burst open would abandon an AXI transaction, and an
+assertion checks this.
+
+=========  ======================================================
+Output     Meaning
+=========  ======================================================
+busy_o     An AR, AW or W beat is waiting to go out, or an R beat
+           is waiting in the skid buffer or the routing register.
+           Waiting for the host is not busy, because R and B valids
+           wake the unit.
+idle_o     No read or write is outstanding on the host port and
+           nothing is buffered.
+=========  ======================================================
+
+Checks
+^^^^^^
+
+Each of these is a concurrent assertion in the RTL.
+
+============================  ============================================
+Assertion                     Property
+============================  ============================================
+ArStable, AwStable, WStable   An AXI valid stays up with its payload
+                              unchanged until it is accepted
+Sqf/Prp/DmaBeatStable         The same for the beats offered to clients
+ArWithinPage                  Never across 4 KiB (the 4-bit length
+                              already limits a read to 16 beats)
+AwWithinLimit, AwWithinPage   At most 8 beats (256 bytes), never across
+                              4 KiB
+BeatCountMatchesLen           The client's ``last`` comes on beat ``len``
+AllocFreeOrJoin, DmaShared    IDs are handed out by the rules above
+NoOwnerFifoOverflow           No ID gets a third read
+NoBeatWithoutAw               No W beat moves before its AW
+ClearOnlyWhenIdle             ``clr_i`` only while ``idle_o`` is high
+============================  ============================================

@@ -1,0 +1,225 @@
+tn_irq
+~~~~~~
+
+tn_irq turns issued CQEs into MSI-X messages. It holds the MSI-X table of 129
+vectors, their mask bits and the pending bit array (PBA), and it coalesces
+interrupts per vector by aggregation threshold and time, as the Interrupt
+Coalescing feature (Feature Identifier 08h) of the NVM Express Base
+Specification 2.0 describes. A message is an ordinary one-beat host write
+through tn_hif.
+
+The RTL is ``tn_irq`` (table, masks, PBA, register access and message path),
+``tn_irq_coal`` (counts, tick counter and timer scanner) and
+``tn_irq_pkg``, which only sizes the vector index for the build.
+
+Storage
+^^^^^^^
+
+=====================  =============================  ======================
+State                  Where                          Cleared by
+=====================  =============================  ======================
+Message Address low    ``tn_ram_1r1w``, 129 x 32      never (undefined until
+                                                      written)
+Message Address high   ``tn_ram_1r1w``, 129 x 32      never
+Message Data           ``tn_ram_1r1w``, 129 x 32      never
+Mask bits              flops, 129                     set by rst_ni and FLR
+PBA                    flops, 129                     rst_ni and FLR
+VEC_CD bits            flops, 129                     rst_ni
+Aggregation counts     flops, 129 x 8                 rst_ni and clr_i
+Timer stamps           flops, 129 x 9                 not needed, see below
+Tick counter           flops, 16 + 9                  rst_ni and clr_i
+=====================  =============================  ======================
+
+The three table words live in three RAMs, so a host write of one word is one
+RAM write and needs no read-modify-write. Keeping the mask bits in flops is
+what lets FLR leave every vector masked in one cycle.
+
+Message path
+^^^^^^^^^^^^
+
+Each cycle at most one event picks a vector. There are three sources, in this
+order of priority:
+
+#. a held message whose vector can now be delivered (release),
+#. a coalescing timer that has run out (expiry),
+#. a CQE from tn_cq on the ``irq`` channel.
+
+A release or an expiry always fires. A CQE fires or is counted, as described
+under coalescing. A vector that fires is deliverable when its mask bit is
+clear, MSI-X is enabled and the function is not masked. A deliverable vector
+reads its table entry in the same cycle, and the entry goes into a
+four-message queue the next cycle. A vector that is not deliverable sets its
+PBA bit instead and nothing is read.
+
+The head of the queue becomes a ``hwr`` request with ``len`` 0 and the
+address ``{addr_hi, addr_lo[31:2], 2'b00}``. Its beat carries Message Data in
+the dword lane ``addr[4:2]`` of the 32-byte beat with the four byte strobes of
+that lane set. For example, a vector with Message Address 0xFEE0_0014 writes
+lane 5 with strobes 0x00F0_0000. A request is raised only when a two-entry
+beat buffer has room for its beat, so every accepted request has its beat in
+hand.
+
+An event is accepted only while the queue and the table read in flight leave
+room for one more message, so the intake is one event a cycle as long as
+tn_hif takes the messages. A CQE taken in cycle ``t`` gives a message request
+in cycle ``t + 2`` at the earliest. tn_cq sends the ``irq`` event only after
+tn_hif has accepted the CQE write, and tn_hif issues writes in acceptance
+order, so the message always reaches the host after its CQE.
+
+Coalescing
+^^^^^^^^^^
+
+For a CQE on vector ``v`` we fire at once when any of these holds:
+
+- ``v`` is 0 (the admin vector never coalesces),
+- the VEC_CD bit of ``v`` is set,
+- COAL.TIME is 0, which asks for no delay,
+- counting this CQE, ``v`` has aggregated more than COAL.THR CQEs
+  (THR is 0-based, so THR = 3 fires on every fourth CQE).
+
+Otherwise the count of ``v`` goes up by one. A vector whose count is nonzero
+has an open timer. With the reset values (THR = 0, TIME = 0) every CQE sends
+one message.
+
+The timer needs no walk. A global tick counter advances once every COAL_TICK
+cycles while any timer is open. When a vector's count goes from 0 to 1 we
+store the tick counter in the vector's stamp. A scanner visits one vector a
+cycle, and an open vector whose tick counter has advanced by at least
+COAL.TIME since its stamp is latched as the pending expiry. The scanner waits
+while an expiry is pending, which lasts until a cycle with room for a message
+and no release waiting. An expiry fires the vector and clears its count. A
+firing CQE clears the count too, which closes the timer. The stamp is only
+read while the count is nonzero, so it has no reset.
+
+The first tick can come one cycle after the timer opens, the scanner takes
+up to 129 cycles to come round, and latching the expiry takes one more. A
+coalesced message is therefore sent between ``(TIME - 1) * COAL_TICK + 1``
+and ``TIME * COAL_TICK + 130`` cycles after the first CQE it covers, plus any
+wait for the message queue. With COAL_TICK = 48,000 and TIME = 2, that is
+roughly 100 to 200 us at 480 MHz. The 9-bit stamps wrap after 512 ticks, so
+an expiry that is not taken within 256 ticks of becoming due is lost until
+the count wraps again. That can only happen with a very small COAL_TICK and
+a host that stalls writes for that long.
+
+THR, TIME and VEC_CD are read at every event, so a change applies from the
+next CQE or scanner visit. Setting VEC_CD or lowering THR does not close open
+timers. They fire by expiry or with the next CQE on their vector.
+
+Masking and pending messages
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``msix_en_i`` and ``msix_fmask_i`` are levels from the PCIe controller. We
+keep registered copies, decide with the copies, and count a difference
+between input and copy as busy so the gated clock runs for the edge that
+samples the change. The copies lag the pins by one cycle.
+
+A message held back sets the vector's PBA bit. Any number of held messages on
+one vector fold into that bit. When a vector has its PBA bit set and becomes
+deliverable (a host write clears its mask bit, or the function mask clears,
+or MSI-X is enabled) the release source sends the message once and clears
+the bit. Releases go out lowest vector first and ahead of new CQEs.
+
+The mask is sampled when the event is taken. A message already read out of
+the table is sent even if the vector is masked a cycle later. A CQE taken in
+the same cycle as a host write that masks its vector uses the old mask
+value, and one taken in the cycle of a write that unmasks it is held and then
+released at once.
+
+Register access
+^^^^^^^^^^^^^^^
+
+The ``rb`` port carries host accesses at BAR0 offsets 0x2000 to 0x3FFF and
+firmware accesses at APB offsets 0x0200 to 0x03FF. A request is held for
+one cycle and answered in the next, so the response comes two cycles after
+the handshake, and ``rb_ready_o`` is low in between.
+
+=================  ======================  ==================================
+Offset             Register                Access
+=================  ======================  ==================================
+0x2000 + 16v       Message Address low     RW, bits [1:0] read as zero
+0x2004 + 16v       Message Address high    RW
+0x2008 + 16v       Message Data            RW
+0x200C + 16v       Vector Control          RW, Mask [0], other bits zero
+0x3000 + 4k        PBA word k              RO, vectors 32k to 32k + 31
+0x0200 + 4k        VEC_CD word k           RW, vectors 32k to 32k + 31
+=================  ======================  ==================================
+
+Entries past vector 128 and PBA words past 4 read as zero and ignore writes,
+with no error, as every BAR0 access gets OKAY. A firmware access to 0x0214
+or above gets ``err`` (PSLVERR). Byte strobes are ignored, because both
+buses write whole registers.
+
+A table read uses the RAM read port in the hold cycle, and no event is taken
+in that cycle. Because the hold is a flop, the CQE ready does not depend on
+the register bus decode. A write takes effect in the cycle of the handshake.
+Vector Control, PBA and VEC_CD reads return the value at the handshake.
+
+Table writes and messages
+"""""""""""""""""""""""""
+
+A message uses the table entry as it was when the message was read out of
+the table. A host write to the entry in the same cycle does not reach that
+message, because the RAM returns the old word on a read of the address being
+written. It reaches every message read later. The Message Address takes two
+writes, so a message read between them has a mixed address. A host should
+mask the vector while it rewrites the entry, as the PCI Local Bus
+specification advises.
+
+Resets
+^^^^^^
+
+=============  ===============================================================
+Reset          Effect
+=============  ===============================================================
+rst_ni         Every vector masked, PBA and VEC_CD cleared, counts, tick
+               counter, scanner and message queue reset. The table contents
+               are undefined.
+flr_clr_i      Every vector masked and the PBA cleared. The table keeps its
+               contents, which the host must rewrite before unmasking.
+clr_i          Counts, tick counter, scanner and the message queue are reset,
+               so open timers and queued messages are dropped. Table, masks
+               and PBA are kept, so a message held before a controller reset
+               is still sent when its vector is unmasked.
+=============  ===============================================================
+
+An FLR must raise ``clr_i`` in the same cycle as ``flr_clr_i``, or the
+coalescing state survives it. The message queue is only reset by ``clr_i``,
+because tn_hif is cleared in that same cycle and must not be left waiting for
+the beat of a request it has already accepted. Register accesses in flight are
+answered through both clears.
+
+Power
+^^^^^
+
+=========  ==================================================================
+Output     Meaning
+=========  ==================================================================
+busy_o     A table read for a message, a queued message or beat, an open
+           timer, a held message that can now be released, a register
+           response, or a side-band input that differs from its copy.
+idle_o     No open timer, no queued or releasable message. Held messages of
+           masked vectors do not keep the unit out of idle, because only a
+           register write or a side-band change can release them.
+=========  ==================================================================
+
+An open timer keeps the unit busy, so the clock runs every cycle for the
+tick counter and the scanner until the timer fires.
+
+Checks
+^^^^^^
+
+========================  ==================================================
+Assertion                 Property
+========================  ==================================================
+HwrStable, HwrbStable     Request and beat held until accepted
+SendOnlyDeliverable       A table read for a message only for an unmasked
+                          vector with MSI-X enabled and the function unmasked
+ReleaseOnlyPending        A release only for a vector with its PBA bit set
+FireNeverPending          A CQE or expiry that fires finds the PBA bit of its
+                          vector clear, unless the vector is blocked
+OneSource                 At most one event a cycle
+MsgNoOverflow             The message queue never overflows
+AdminNeverOpen            Vector 0 never has an open timer
+OfferOnlyOpen             A pending expiry always names an open timer
+IrqVecInRange             ``irq`` vectors are below 129
+========================  ==================================================

@@ -1,0 +1,4 @@
+tn_hif_rr.sv
+tn_hif_rd.sv
+tn_hif_wr.sv
+tn_hif.sv

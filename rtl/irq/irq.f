@@ -1,0 +1,3 @@
+tn_irq_pkg.sv
+tn_irq_coal.sv
+tn_irq.sv

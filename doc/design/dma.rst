@@ -118,3 +118,7 @@ to report. A chunk waiting for host data or B responses is not busy. A 4 KiB
 c2h chunk keeps the unit busy for about 150 cycles. ``idle_o`` is high when
 no chunk is being moved and no host read or buffer transfer is outstanding.
 Descriptors waiting for ``dgo`` do not count, because tn_cmd tracks them.
+
+The buffer B and R readies are low while ``rst_ni`` holds us in reset and
+rise on the first clock after it, from a flag that keeps ``busy_o`` high
+until it is set. A beat the buffer presents in reset therefore waits.

@@ -85,6 +85,10 @@ Resets and power
 empties the doorbell FIFO. The firmware registers change only on
 ``rst_ni``. All READY outputs are low while ``pwr_run_i`` is low and in the
 first cycle after reset, and a new APB transfer does not start then either.
+An APB access ends only in a cycle in which PREADY is high. An access
+whose answer is ready in the one cycle of a Q-channel request, when
+``pwr_run_i`` is low, keeps its answer and ends a cycle later, so it is
+never run twice.
 ``busy_o`` is high while any access is in hand, which keeps tn_pwr from
 accepting a quiescence request with a write half done.
 

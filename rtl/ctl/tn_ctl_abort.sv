@@ -77,7 +77,9 @@ module tn_ctl_abort
       next_seq_q <= '0;
     end else begin
       io_count_q <= clr_i ? '0 : io_count_d;
-      if (io_fetch_i) begin
+      if (clr_i) begin
+        next_seq_q <= '0;
+      end else if (io_fetch_i) begin
         next_seq_q <= io_fetch_seq_i + 1'b1;
       end
     end

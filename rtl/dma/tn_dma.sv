@@ -75,6 +75,31 @@ module tn_dma
   } desc_t;
 
   // ------------------------------------------------------------------
+  // Buffer responses after reset
+  // ------------------------------------------------------------------
+  // The buffer port must take no B or R beat while we are in reset, so both
+  // readies wait for a flag that sets on the first clock after reset. The
+  // flag clocks itself in, because busy_o is high while it is low.
+  logic run_q;
+  logic buf_bvalid;
+  logic buf_bready;
+  logic buf_rvalid;
+  logic buf_rready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
+  assign buf_bvalid = m_buf_bvalid_i && run_q;
+  assign buf_rvalid = m_buf_rvalid_i && run_q;
+  assign m_buf_bready_o = buf_bready && run_q;
+  assign m_buf_rready_o = buf_rready && run_q;
+
+  // ------------------------------------------------------------------
   // Chunk intake
   // ------------------------------------------------------------------
   logic  h2c_ready;
@@ -166,8 +191,8 @@ module tn_dma
       .m_buf_wdata_o  (m_buf_wdata_o),
       .m_buf_wstrb_o  (m_buf_wstrb_o),
       .m_buf_wlast_o  (m_buf_wlast_o),
-      .m_buf_bvalid_i (m_buf_bvalid_i),
-      .m_buf_bready_o (m_buf_bready_o),
+      .m_buf_bvalid_i (buf_bvalid),
+      .m_buf_bready_o (buf_bready),
       .m_buf_bid_i    (m_buf_bid_i),
       .m_buf_bresp_i  (m_buf_bresp_i),
       .evt_valid_o    (h2c_evt_valid),
@@ -201,8 +226,8 @@ module tn_dma
       .m_buf_arlen_o  (m_buf_arlen_o),
       .m_buf_arsize_o (m_buf_arsize_o),
       .m_buf_arburst_o(m_buf_arburst_o),
-      .m_buf_rvalid_i (m_buf_rvalid_i),
-      .m_buf_rready_o (m_buf_rready_o),
+      .m_buf_rvalid_i (buf_rvalid),
+      .m_buf_rready_o (buf_rready),
       .m_buf_rid_i    (m_buf_rid_i),
       .m_buf_rdata_i  (m_buf_rdata_i),
       .m_buf_rresp_i  (m_buf_rresp_i),
@@ -254,7 +279,7 @@ module tn_dma
   // ------------------------------------------------------------------
   // Status
   // ------------------------------------------------------------------
-  assign busy_o = h2c_busy || c2h_busy || go_valid_q || devt_valid_o;
+  assign busy_o = !run_q || h2c_busy || c2h_busy || go_valid_q || devt_valid_o;
   assign idle_o = h2c_idle && c2h_idle && !go_valid_q && (evt_count == '0);
 
   // ------------------------------------------------------------------

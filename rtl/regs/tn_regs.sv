@@ -417,7 +417,9 @@ module tn_regs
 
   assign apb_mapped = apb_global || (apb_target != '0);
   assign apb_start = apb_psel_i && !apb_busy_q && open_ports;
-  assign apb_finish = apb_psel_i && apb_penable_i && apb_done_q;
+  // The access ends only when PREADY is seen. PREADY is held low in the
+  // Q-channel request cycle, and ending the access there would run it again.
+  assign apb_finish = apb_psel_i && apb_penable_i && apb_pready_o;
 
   assign fw_write = apb_start && apb_global && apb_pwrite_i;
   assign fw_word = apb_paddr_i[7:2];

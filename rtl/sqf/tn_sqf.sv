@@ -115,8 +115,10 @@ module tn_sqf
     end
   end
 
-  assign grant_ready_o = fetch_en_i && free_found && !rsv_valid_q && !ret_i;
-  assign grant_accept = grant_valid_i && grant_ready_o;
+  // With fetch stopped we still take a grant and drop it, so the arbiter
+  // never waits on us. Its granted bit stays set until the controller clear.
+  assign grant_ready_o = (!fetch_en_i || (free_found && !rsv_valid_q)) && !ret_i;
+  assign grant_accept = grant_valid_i && grant_ready_o && fetch_en_i;
   assign grant_pool = pool_of(grant_i.qid);
   assign pool_clip = (avail_q[grant_pool] > avail_t'(MAX_FETCH)) ? count_t'(MAX_FETCH) :
       count_t'(avail_q[grant_pool]);

@@ -76,6 +76,7 @@ cqp        cq, qtab     cqp_req_t     Post attempt on a CQ. ``cqp_rsp`` says
 sqh        cq, qtab     sqh_req_t     Read an SQ's consumed head (dec = 0),
                                       or decrement its outstanding count
                                       after a successful post (dec = 1).
+                                      Only dec = 0 gets an ``sqh_rsp``.
 drain      qtab, cq     qid_t         A head doorbell found the CQ's waiting
                                       bit set and cleared it.
 cq_parked  cq, qtab     bit per CQ    The CQ has parked completions.
@@ -97,3 +98,29 @@ rb         regs to      rb_req_t,     Register access, one at a time. The
 Register bus addresses are the byte offsets of the port the access came
 from. tn_irq receives both BAR0 offsets 0x2000 to 0x3FFF (host) and APB
 offsets 0x0200 to 0x03FF (firmware), which do not overlap.
+
+Rules the channel table leaves out:
+
+- A reserve is sent only for an SQ whose grant was taken, and before any
+  other reserve of that SQ. tn_qtab checks this.
+- At reserve, a CQ's commands in flight (reserved and not yet posted) may
+  exceed its free entries by at most 7, so one full CQ cannot hold every
+  tag. The count granted is cut to fit, and an SQ whose CQ has no room
+  leaves the pending vector. Free entries are the CQ size minus one minus
+  the entries posted and not released by the head doorbell.
+- An SQ whose CQ is waiting or has parked completions gets a zero-count
+  reserve and leaves the pending vector. Every such SQ comes back when any
+  CQ leaves that state, and is blocked again by its next reserve if its own
+  CQ is still blocked.
+- Where a doorbell is invalid for several reasons, the reported reason is
+  the first of: no queue, value out of range, CQ head past the tail.
+- Create I/O SQ with CQID 0, or with a CQ that does not exist, completes
+  with Completion Queue Invalid. tn_qtab makes this check.
+- While ``cpl_en`` is low, tn_cq takes completion requests and drops them.
+  It sends no CQE, no MSI-X, no post and no tag back, because the
+  controller clear that follows resets the free lists.
+- Drain events of different CQs may arrive in any order. Two drain events
+  of one CQ that meet before the first is taken arrive as one.
+- Reserved bits of a queue-table word read as zero, and a write to a
+  read-only field is ignored without PSLVERR. An SQ's outstanding count is
+  at most the I/O tag count.

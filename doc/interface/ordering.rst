@@ -1,0 +1,132 @@
+Ordering
+--------
+
+The host sees the controller through two kinds of traffic: its own register
+writes on BAR0, and the controller's reads and writes of host memory on the
+AXI4 master. This section gives the order the host can rely on, and the
+outcome wherever two requests meet on one queue, one vector or one table
+entry. Where the outcome depends on which request is taken first, both
+outcomes are allowed and the order is said to be free.
+
+Host writes
+~~~~~~~~~~~
+
+Every write to host memory uses AXI ID 0, and the PCIe controller must post
+them in AW order. For each command the host can rely on this order:
+
+1. every data write burst of the command,
+2. its CQE,
+3. the MSI-X message that the CQE triggered, if any.
+
+The CQE is issued only after the last data burst of its command has been
+issued, and the message only after the CQE has been issued. A message may
+cover several CQEs when coalescing is enabled, and it then follows the last
+of them. Writes of different commands are not ordered against each other,
+except that the CQEs of one CQ are written in slot order.
+
+Completion queue entries
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A CQE is 16 bytes, written as one beat with strobes on its 16-byte half of
+the 32-byte lane.
+
+=====  ========  ===========================================================
+DW     Bits      Field
+=====  ========  ===========================================================
+0      31:0      Command specific (DW0 of the completion request)
+1      31:0      Reserved, zero
+2      15:0      SQ Head Pointer (SQHD)
+2      31:16     SQ Identifier
+3      15:0      Command Identifier
+3      16        Phase Tag
+3      31:17     Status
+=====  ========  ===========================================================
+
+The controller never writes a CQ slot that the host has not released with a
+head doorbell, and the first write to each slot in a pass carries the phase
+of that pass (1 on the first pass after creation). SQHD is the SQ's consumed
+head at the time the CQE was posted. It never passes an SQ entry whose fetch
+has not returned, together with every older entry of that SQ. For one SQ,
+SQHD never moves backwards from one CQE to the next in slot order. A CQE's
+SQHD is also past the command's own entry, except when an older entry of the
+same SQ was still being read when the command completed. A later CQE of that
+SQ then covers both entries.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+=============================  ===============================================
+Requests                       Outcome
+=============================  ===============================================
+SQ tail doorbell and a fetch   The fetch reads only entries below the tail
+on that SQ                     the queue table held when it reserved them.
+                               A doorbell that lands during a fetch is served
+                               by a later fetch. The order is free.
+CQ head doorbell and a post    The queue table takes them one at a time, and
+on that CQ                     each sees the other in the order taken. A post
+                               taken first into a full CQ fails, sets the
+                               CQ's waiting bit and parks, and the doorbell
+                               then clears the bit and starts a drain. A
+                               doorbell taken first frees the slot and the
+                               post succeeds. Either way the completion is
+                               written once. The order is free.
+Two completions for one full   Both are parked in the order their posts
+CQ                             failed. When the host frees slots they are
+                               written in that order.
+A completion for a CQ with     It is parked behind them without a post, even
+parked completions             if the CQ has room, so that a CQ is drained in
+                               park order.
+A parked completion and a      The fresh completion may be written first
+fresh one on a CQ whose list   when its post reached the queue table before
+is being drained               the list was seen nonempty. The order is free.
+MSI-X table write and a        A message carries the address and data its
+message on that vector         table entry held when tn_irq read it out for
+                               that message. A table write answered on
+                               AXI4-Lite before the triggering CQE was issued
+                               is always seen. For a write that lands later
+                               the order is free.
+Vector mask set and a message  The mask is checked when the message is read
+on that vector                 out. A masked message is held, sets the PBA
+                               bit and is sent once the vector is unmasked.
+Firmware queue table write     They take effect in the order the queue table
+and traffic on that queue      receives them, as given under Queue tables.
+                               Firmware deletes a queue only once the host
+                               has stopped using it and OUTSTANDING reads 0.
+=============================  ===============================================
+
+Internal rules behind these outcomes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The units keep the outcomes above by the following rules, and a test of any
+one unit may rely on them at its ports.
+
+- tn_qtab runs one read-modify-write pipeline per table. An operation sees
+  the result of every earlier operation on the same queue, including the
+  two just ahead of it in the pipeline.
+- A CQ post's full check, tail advance and waiting bit are one operation.
+  A head doorbell that finds the waiting bit set clears it and sends one
+  drain event.
+- tn_sqf presents the fetch-done of a fetch no later than the sqe message of
+  its last entry, when every older fetch of that SQ has returned. tn_qtab
+  takes a waiting fetch-done ahead of a waiting SQ head read. Without this,
+  a command can be completed with an SQHD that does not cover its own entry,
+  and a host that frees SQ slots by SQHD can stall with the SQ full and no
+  CQE to come.
+- The drain event and the post answers may reach tn_cq in any order. A
+  drain attempt that finds the CQ full stops the drain of its CQ only if no
+  drain event has arrived since that attempt was picked.
+- tn_cq issues the SQ head read of a post together with the post and keeps
+  both in one order, so SQHD values follow slot order.
+- The SQ's outstanding count is decremented once per completion, after its
+  CQE write request has been accepted, and never for a post that failed.
+- The tag goes back to tn_sqf and the vector to tn_irq only after the CQE
+  write request has been accepted.
+
+Controller reset
+~~~~~~~~~~~~~~~~
+
+From the cycle ``cpl_en`` falls no CQE or MSI-X request is raised. A request
+already presented to the host interface completes. Completion requests are
+still accepted and dropped, so the units in front drain, and parked
+completions stay parked. The controller clear that ends the reset drops them
+and returns every tag to its free list.

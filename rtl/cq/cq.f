@@ -1,0 +1,3 @@
+tn_cq_pick.sv
+tn_cq_park.sv
+tn_cq.sv

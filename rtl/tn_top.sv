@@ -141,6 +141,8 @@ module tn_top
   logic [NUM_UNITS-1:0] unit_wake;
   logic [NUM_UNITS-1:0] gclk;
   logic pwr_run;
+  logic regs_busy;
+  logic ctl_busy;
   logic ram_ret;
 
   tn_rst_sync u_rst_sync (
@@ -288,6 +290,7 @@ module tn_top
   tn_regs u_regs (
       .clk_i              (clk_i),
       .rst_ni             (rst_n),
+      .busy_o             (regs_busy),
       .pwr_run_i          (pwr_run),
       .clr_i              (ctl_clr),
       .flr_clr_i          (ctl_flr_clr),
@@ -371,6 +374,7 @@ module tn_top
   tn_ctl u_ctl (
       .clk_i               (clk_i),
       .rst_ni              (rst_n),
+      .busy_o              (ctl_busy),
       .cc_i                (cc),
       .csts_o              (csts),
       .flr_req_i           (flr_req_i),
@@ -427,7 +431,7 @@ module tn_top
       .unit_req_i  (unit_req),
       .gclk_o      (gclk),
       .inst_idle_i (inst_idle),
-      .bus_wake_i  (s_axil_awvalid_i | s_axil_arvalid_i | apb_psel_i),
+      .bus_wake_i  (s_axil_awvalid_i | s_axil_arvalid_i | apb_psel_i | regs_busy | ctl_busy),
       .flr_req_i   (flr_req_i),
       .msix_en_i   (msix_en_i),
       .msix_fmask_i(msix_fmask_i),
@@ -579,6 +583,7 @@ module tn_top
       .clk_i            (gclk[U_CMD]),
       .rst_ni           (rst_n),
       .clr_i            (ctl_clr),
+      .flr_clr_i        (ctl_flr_clr),
       .ret_i            (ram_ret),
       .busy_o           (unit_busy[U_CMD]),
       .idle_o           (cmd_idle),

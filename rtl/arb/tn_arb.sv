@@ -222,8 +222,8 @@ module tn_arb
   // ------------------------------------------------------------------
   // Checks
   // ------------------------------------------------------------------
-  `TN_ASSERT_HANDSHAKE(ArbGrantStable, grant_valid_o && !clr_i, grant_ready_i, grant_o, clk_i,
-                       rst_ni)
+  `TN_ASSERT_HANDSHAKE(ArbGrantStable, grant_valid_o, grant_ready_i, grant_o, clk_i,
+                       rst_ni && !clr_i)
   `TN_ASSERT(ArbGrantCount, !grant_valid_o || (grant_o.count >= 4'd1 && grant_o.count <= 4'd8),
              clk_i, rst_ni)
   `TN_ASSERT(ArbGrantInRange, !grant_valid_o || (32'(grant_o.qid) < NUM_Q), clk_i, rst_ni)

@@ -607,13 +607,13 @@ module tn_cq
   // ------------------------------------------------------------------
   // Checks
   // ------------------------------------------------------------------
-  `TN_ASSERT_HANDSHAKE(CqpHandshake, cqp_valid_o && !clr_i, cqp_ready_i, cqp_o, clk_i, rst_ni)
-  `TN_ASSERT_HANDSHAKE(SqhHandshake, sqh_valid_o && !clr_i, sqh_ready_i, sqh_o, clk_i, rst_ni)
-  `TN_ASSERT_HANDSHAKE(HwrHandshake, hwr_valid_o && !clr_i, hwr_ready_i, hwr_o, clk_i, rst_ni)
-  `TN_ASSERT_HANDSHAKE(HwrbHandshake, hwrb_valid_o && !clr_i, hwrb_ready_i, hwrb_o, clk_i, rst_ni)
-  `TN_ASSERT_HANDSHAKE(TagFreeHandshake, tag_free_valid_o && !clr_i, tag_free_ready_i, tag_free_o,
-                       clk_i, rst_ni)
-  `TN_ASSERT_HANDSHAKE(IrqHandshake, irq_valid_o && !clr_i, irq_ready_i, irq_o, clk_i, rst_ni)
+  `TN_ASSERT_HANDSHAKE(CqpHandshake, cqp_valid_o, cqp_ready_i, cqp_o, clk_i, rst_ni && !clr_i)
+  `TN_ASSERT_HANDSHAKE(SqhHandshake, sqh_valid_o, sqh_ready_i, sqh_o, clk_i, rst_ni && !clr_i)
+  `TN_ASSERT_HANDSHAKE(HwrHandshake, hwr_valid_o, hwr_ready_i, hwr_o, clk_i, rst_ni && !clr_i)
+  `TN_ASSERT_HANDSHAKE(HwrbHandshake, hwrb_valid_o, hwrb_ready_i, hwrb_o, clk_i, rst_ni && !clr_i)
+  `TN_ASSERT_HANDSHAKE(TagFreeHandshake, tag_free_valid_o, tag_free_ready_i, tag_free_o, clk_i,
+                       rst_ni && !clr_i)
+  `TN_ASSERT_HANDSHAKE(IrqHandshake, irq_valid_o, irq_ready_i, irq_o, clk_i, rst_ni && !clr_i)
   `TN_ASSERT_IMPL(CqpAnswerExpected, cqp_rsp_valid_i, cqp_wait_q != '0, clk_i, rst_ni)
   `TN_ASSERT_IMPL(SqhAnswerExpected, sqh_rsp_valid_i, sqh_wait_q != '0, clk_i, rst_ni)
   `TN_ASSERT_IMPL(CqpFifoRoom, cqp_rsp_valid_i && !(take_rsp && !cqp_fifo_valid), cqp_fifo_ready,

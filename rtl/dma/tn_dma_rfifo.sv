@@ -113,7 +113,7 @@ module tn_dma_rfifo #(
   // Checks
   `TN_ASSERT(RfifoBufferInRange, buffer_count_q <= 2'd2, clk_i, rst_ni)
   `TN_ASSERT(RfifoCountInRange, ram_count_q <= CNT_W'(DEPTH), clk_i, rst_ni)
-  `TN_ASSERT_HANDSHAKE(RfifoOutStable, out_valid_o && !clr_i, out_ready_i, out_data_o, clk_i,
-                       rst_ni)
+  `TN_ASSERT_HANDSHAKE(RfifoOutStable, out_valid_o, out_ready_i, out_data_o, clk_i,
+                       rst_ni && !clr_i)
 
 endmodule

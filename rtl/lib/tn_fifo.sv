@@ -89,6 +89,7 @@ module tn_fifo #(
 
   // Checks
   `TN_ASSERT(FifoCountInRange, count_q <= CNT_W'(DEPTH), clk_i, rst_ni)
-  `TN_ASSERT_HANDSHAKE(FifoOutStable, out_valid_o && !clr_i, out_ready_i, out_data_o, clk_i, rst_ni)
+  // The clear disables the check, so a pending attempt ends with it
+  `TN_ASSERT_HANDSHAKE(FifoOutStable, out_valid_o, out_ready_i, out_data_o, clk_i, rst_ni && !clr_i)
 
 endmodule

@@ -453,8 +453,8 @@ module tn_qtab
              clk_i, rst_ni)
   `TN_ASSERT(QtabRbOnlyWhenBusy, !rb_done || rb_busy_q, clk_i, rst_ni)
   `TN_ASSERT(QtabPendingNeedsExists, (sq_pending_o & ~sq_exists) == '0, clk_i, rst_ni)
-  `TN_ASSERT_HANDSHAKE(QtabDrainStable, drain_valid_o && !clr_i, drain_ready_i, drain_qid_o, clk_i,
-                       rst_ni)
+  `TN_ASSERT_HANDSHAKE(QtabDrainStable, drain_valid_o, drain_ready_i, drain_qid_o, clk_i,
+                       rst_ni && !clr_i)
   `TN_ASSERT_KNOWN(QtabPendingKnown, sq_pending_o, clk_i, rst_ni)
   `TN_ASSERT_KNOWN_IF(QtabRsvRspKnown, rsv_rsp_valid_o, rsv_rsp_o, clk_i, rst_ni)
   `TN_ASSERT_KNOWN_IF(QtabCqpRspKnown, cqp_rsp_valid_o, cqp_rsp_o, clk_i, rst_ni)

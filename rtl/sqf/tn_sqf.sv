@@ -559,11 +559,11 @@ module tn_sqf
   // ------------------------------------------------------------------
   // Checks
   // ------------------------------------------------------------------
-  `TN_ASSERT_HANDSHAKE(SqfRsvStable, rsv_valid_o && !clr_i, rsv_ready_i, rsv_o, clk_i, rst_ni)
-  `TN_ASSERT_HANDSHAKE(SqfReadStable, hrd_valid_o && !clr_i, hrd_ready_i, hrd_o, clk_i, rst_ni)
-  `TN_ASSERT_HANDSHAKE(SqfFdoneStable, fdone_valid_o && !clr_i, fdone_ready_i, fdone_o, clk_i,
-                       rst_ni)
-  `TN_ASSERT_HANDSHAKE(SqfSqeStable, sqe_valid_o && !clr_i, sqe_ready_i, sqe_o, clk_i, rst_ni)
+  `TN_ASSERT_HANDSHAKE(SqfRsvStable, rsv_valid_o, rsv_ready_i, rsv_o, clk_i, rst_ni && !clr_i)
+  `TN_ASSERT_HANDSHAKE(SqfReadStable, hrd_valid_o, hrd_ready_i, hrd_o, clk_i, rst_ni && !clr_i)
+  `TN_ASSERT_HANDSHAKE(SqfFdoneStable, fdone_valid_o, fdone_ready_i, fdone_o, clk_i,
+                       rst_ni && !clr_i)
+  `TN_ASSERT_HANDSHAKE(SqfSqeStable, sqe_valid_o, sqe_ready_i, sqe_o, clk_i, rst_ni && !clr_i)
   `TN_ASSERT(
       SqfRspForReserved,
       !rsv_rsp_valid_i || (used_q[rsp_fidx] && !listed_q[rsp_fidx] && qid_q[rsp_fidx] == rsv_rsp_i.qid && rsv_rsp_i.count <= max_q[rsp_fidx]),

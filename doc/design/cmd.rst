@@ -1,0 +1,248 @@
+tn_cmd
+~~~~~~
+
+tn_cmd takes every SQE that tn_sqf fetches and decides what happens to it.
+I/O commands are checked and then split into 4 KiB chunks, each of which
+gets a buffer slot, its host segments from tn_prp, a data move in tn_dma
+and a descriptor for the back end. Create I/O SQ and Create I/O CQ run
+through tn_qtab. Every other admin command waits in the mailbox for
+firmware. Per-tag progress counts the chunks that are done and sends the
+completion request to tn_cq once the last one is.
+
+The unit is split into these modules:
+
+=================  ==========================================================
+Module             Contents
+=================  ==========================================================
+``tn_cmd``         Command context RAM, output arbiters, Abort hits,
+                   outstanding counters, ``busy_o`` and ``idle_o``
+``tn_cmd_dec``     Decode and checks, routing of each command
+``tn_cmd_mbox``    Firmware registers: namespace table and admin mailbox
+``tn_cmd_prep``    Dispatch queue, context read and job building
+``tn_cmd_disp``    Chunk sequencer
+``tn_cmd_slots``   Slot free list
+``tn_cmd_resp``    Back-end responses, data-mover events, slot records
+``tn_cmd_prog``    Per-tag progress RAM and completion requests
+``tn_cmd_qram``    RAM-backed FIFO used for the dispatch queue
+=================  ==========================================================
+
+Command flow
+^^^^^^^^^^^^
+
+An SQE is written into the command context RAM at its tag in the cycle
+tn_cmd takes it from the sqe channel. Decode works from the channel payload
+itself, so the RAM read port is left to dispatch and to the firmware SQE
+window. We take the SQE layout little-endian, so dword ``i`` is
+``sqe[32*i +: 32]``.
+
+Decode is a pipeline that takes one SQE a cycle:
+
+1. The fields are registered.
+2. The opcode, the FUSE and PSDT fields, the namespace (a 32-entry flop
+   table), MDTS and PRP1 alignment are checked, and the low half of
+   SLBA + NLB is added. The queue-creation checks and the Abort match are
+   also done here.
+3. The carry goes into the high half, and the low half is compared with the
+   namespace size.
+4. The high half is compared.
+5. The command is routed.
+
+A command that fails a check, or matches an armed Abort slot, completes at
+once. A good I/O command enters the dispatch queue, which has one place per
+tag, so decode never waits for dispatch. Create I/O SQ and Create I/O CQ
+send a qop request and complete with the status tn_qtab returns. Other
+admin commands go to the mailbox queue and raise ``evt_admin_cmd_o``.
+
+Dispatch has two parts. ``tn_cmd_prep`` takes the next job, reads its SQE
+from the context RAM and sends the PRP request (PRP1, PRP2, offset 0,
+length (NLB + 1) times the block size) in the cycle the job enters a
+four-deep job queue. tn_prp can then walk a list while the chunks of the
+previous command are still being sent. ``tn_cmd_disp`` takes jobs in order
+and sends their chunks. Firmware transfers are jobs of the same queue, so
+the PRP requests and the PRP records stay in one order.
+
+Chunk ``k`` starts at transfer offset ``4096 k``. With 512-byte blocks it
+covers LBAs ``SLBA + 8k`` onward, eight blocks except for the last chunk,
+which has ``NLB mod 8 + 1``. With 4 KiB blocks every chunk is one block.
+For example, a read of SLBA 10 with NLB 20 on a 512-byte namespace is three
+chunks at LBA 10, 18 and 26 with NLB 7, 7 and 4. The sequencer keeps SLBA
+as its low 16 bits and two copies of the upper 48 bits (as is and plus
+one), so a chunk LBA is a 17-bit add and a select.
+
+A data chunk needs its PRP record and a free slot. It then goes to tn_dma
+on dmac with the slot address (SLOT_BASE + slot times 4 KiB), and its
+record (tag, chunk, kind, LBA, NLB, FUA) is written into the slot record
+RAM. The rest depends on the kind of chunk:
+
+==================  ==========================================================
+Chunk               After dmac is taken
+==================  ==========================================================
+Read                Descriptor to the back end at once. A good response
+                    sends ``dgo``, and the chunk is done when tn_dma reports
+                    the slot sent.
+Write               Descriptor when tn_dma reports the slot filled. The
+                    chunk is done on the back-end response.
+Dataset Management  Like a write of (NR + 1) x 16 bytes, with one DSM
+                    descriptor (NLB = NR, FUA = AD).
+Flush, Write Zeroes No slot and no PRP request. One descriptor with slot 0.
+Firmware transfer   One chunk with the firmware's buffer address. A
+                    controller-to-host transfer sends ``dgo`` at once.
+==================  ==========================================================
+
+A descriptor or ``dgo`` from the sequencer is only presented once tn_dma
+has taken the chunk's dmac, so tn_dma never sees a move for a slot it does
+not know yet. The sequencer therefore sends a read chunk every two cycles
+when nothing stalls, which is far above what the data path needs.
+
+Responses and progress
+^^^^^^^^^^^^^^^^^^^^^^
+
+The back end echoes the slot, so a response is matched without a search. A
+response belongs to a slot chunk when the slot is marked as waiting for the
+back end and its recorded tag equals the response's tag. Otherwise it is
+the response of a Flush or Write Zeroes, which carry slot 0 whatever that
+slot holds. The marks and tags are flops, so a response is handled in the
+cycle it arrives. A data-mover event reads the slot record RAM and acts a
+cycle later.
+
+The progress RAM holds, per tag, the chunk total, the chunks done, the
+first failing status and the fetch sequence number. It has one
+read-modify-write pipeline of two stages with a bypass of the last write,
+so back-to-back operations on one tag see each other. There are three
+operations:
+
+=========  ===================================================================
+Operation  Effect
+=========  ===================================================================
+SET        Sent before the first chunk. Total = number of chunks (1 for
+           Flush and Write Zeroes), done = 0, status success.
+DONE       A chunk has finished. done + 1, and its status is kept if it is
+           the first failure.
+STOP       The command stopped early. Total = chunks dispatched, and the
+           given status is kept if there was no failure yet.
+=========  ===================================================================
+
+When done reaches the total, the completion request (tag, status, DW0 = 0)
+is queued, with ``cpl_note_valid_o`` pulsing when tn_cq takes it. A
+back-end response first passes a two-entry FIFO at the port, so that
+``be_rsp_ready_o`` depends on no input. For a command whose last step is a
+write response, the completion request is valid three cycles after the
+response handshake. Completion requests from progress,
+decode and the mailbox share ``cpl`` in round robin.
+
+Errors and Abort
+^^^^^^^^^^^^^^^^
+
+Decode checks I/O commands in this order, and the first failure is the
+status. Every one of them has DNR set.
+
+======================================================  ========================
+Check                                                   Status (SCT/SC)
+======================================================  ========================
+Opcode not 00h, 01h, 02h, 08h or 09h                    0/01h Invalid Command
+                                                        Opcode
+FUSE or PSDT not 00b                                    0/02h Invalid Field
+NSID not 1 to 32 or inactive (Flush may use FFFFFFFFh)  0/0Bh Invalid Namespace
+                                                        or Format
+Read or Write above 2 MiB                               0/02h Invalid Field
+PRP1 not dword aligned (Read, Write, DSM)               0/13h PRP Offset Invalid
+SLBA + NLB + 1 above the size (Read, Write, Write       0/80h LBA Out of Range
+Zeroes), with a 65-bit sum
+======================================================  ========================
+
+Queue creation (NVM Express Base Specification 2.0, sections 5.4 and 5.5)
+is checked in this order:
+
+============================================================  =================
+Check                                                         Status (SCT/SC)
+============================================================  =================
+FUSE or PSDT not 00b                                          0/02h Invalid
+                                                              Field
+QID 0 or above 128                                            1/01h Invalid
+                                                              Queue Identifier
+SQ only: CQID 0 or above 128                                  1/00h Completion
+                                                              Queue Invalid
+QSIZE 0, or CC.IOSQES not 6 (SQ), or CC.IOCQES not 4 (CQ)     1/02h Invalid
+                                                              Queue Size
+PC = 0 or PRP1 not 4 KiB aligned                              0/02h Invalid
+                                                              Field
+CQ only: interrupt vector 129 or above                        1/08h Invalid
+                                                              Interrupt Vector
+============================================================  =================
+
+CAP.MQES is FFFFh, so no QSIZE is above it. Whether the queue exists (and
+whether an SQ's CQ exists) is decided by tn_qtab, whose status we return.
+
+A PRP record with a bad status fails its command and, for us, is the last
+record of its request. A data-mover event or a back-end response with an
+error fails the chunk's command with that status. In both cases the
+sequencer sends no further chunk of the command. If PRP records of it are
+still to come, it sends ``prp_skip`` and drops records up to the one marked
+``last``, which tn_prp sends once its list reads are back. Then a STOP trims
+the total, and the command completes once its dispatched chunks are done.
+A failure that arrives after the last chunk was sent only sets the status.
+
+An I/O command matches Abort slot ``s`` when the slot is open, SQID and CID
+are equal and the command's sequence number is before the slot's (16-bit
+modular compare). Decode checks every I/O command. The sequencer checks the
+command at the head before each chunk, so a command armed while it is
+being sent stops like a failed one, with status 0/07h Command Abort
+Requested. A hit pulses ``abort_hit_valid_o`` once per slot. The slot opens
+again after tn_ctl has dropped its valid. If decode and the sequencer hit
+in one cycle, decode waits. Decode sends its hit before the command's
+completion request, so tn_ctl closes the slot as aborted before the
+completion note could bring the slot's count to zero.
+
+Dispatch stop
+^^^^^^^^^^^^^
+
+With ``dispatch_en_i`` low no chunk, descriptor, PRP request or ``dgo`` is
+started. Responses are still taken. A good read response then frees its slot
+instead of starting the host move, and a filled write slot is freed instead
+of sent, both with 0/06h Internal Error. Commands still waiting to dispatch
+stay queued until the controller clear. ``idle_o`` is high when no
+descriptor is at the back end, no move is with tn_dma, nothing is waiting in
+an output register or the response and progress stages, and the sequencer
+is not part way through dropping PRP records. It does not wait for the
+queued commands, which the next clear drops.
+
+Firmware registers
+^^^^^^^^^^^^^^^^^^
+
+The namespace table and mailbox registers are listed in the APB register
+map. These rules are ours:
+
+* MB_HOLD, XFER_CTRL and CPL_CTRL take admin tags only. Another tag gets
+  PSLVERR and no effect.
+* XFER_CTRL is refused with PSLVERR when the length is 0, above 4096 or not
+  a multiple of 4, when XFER_OFFSET modulo 4096 plus the length is above
+  4096, or when four transfers are outstanding. A transfer is outstanding
+  from its request until firmware reads its done event, which is what
+  MB_STATUS bit 31 shows.
+* CPL_CTRL is refused with PSLVERR when four completions are already
+  queued. It also clears the tag's hold mark. A queued completion waits,
+  in order, until its tag has no transfer in flight.
+* SQE window reads go through the context RAM read port and take two or
+  more cycles.
+* A write to a read-only mailbox register is ignored, and a read of a
+  write-only one returns zero. Offset +0xC of a namespace entry is unmapped.
+* The namespace table is cleared by ``rst_ni`` and by FLR, not by a
+  controller reset. Everything else here is cleared by the controller clear.
+
+Memories
+^^^^^^^^
+
+=====================  =====================  ================================
+Memory                 Size                   Use
+=====================  =====================  ================================
+Command context        1,024 x 512, 1R1W      SQE by tag
+Dispatch queue         1,024 x 44, 1R1W       Good I/O commands in order
+Progress               1,024 x 51, 1R1W       Chunk counts, status, sequence
+Slot records           128 x 108, 1R1W        Chunk fields for write and DSM
+                                              descriptors and for events
+Slot free list         128 x 7, flops         Returned slots
+=====================  =====================  ================================
+
+The slot free list hands out slots 0 to SLOT_COUNT - 1 from a counter after
+a clear and reuses returned slots from its FIFO after that, so a clear is
+one cycle.

@@ -1,0 +1,123 @@
+// tn_cmd private types
+package tn_cmd_pkg;
+  import tn_pkg::*;
+
+  localparam int unsigned XFER_MAX = 4;
+  localparam int unsigned JOB_DEPTH = 4;
+  localparam int unsigned SLOT_IDX_W = (NUM_SLOTS > 1) ? $clog2(NUM_SLOTS) : 1;
+  localparam int unsigned ADMIN_IDX_W = (ADMIN_TAGS > 1) ? $clog2(ADMIN_TAGS) : 1;
+  localparam int unsigned TOTAL_W = CHUNK_W + 1;
+
+  typedef enum logic [2:0] {
+    K_READ  = 3'd0,
+    K_WRITE = 3'd1,
+    K_FLUSH = 3'd2,
+    K_WZ    = 3'd3,
+    K_DSM   = 3'd4,
+    K_FW    = 3'd5
+  } kind_e;
+
+  typedef struct packed {
+    logic        active;
+    logic        bs4k;
+    logic [63:0] size;
+  } ns_ent_t;
+
+  // Dispatch queue entry, one per good I/O command
+  typedef struct packed {
+    tag_t  tag;
+    kind_e kind;
+    ns_t   ns;
+    logic  all_ns;
+    logic  bs4k;
+    qid_t  sqid;
+    seq_t  seq;
+  } dq_ent_t;
+
+  typedef struct packed {
+    tag_t    tag;
+    baddr_t  addr;
+    xlen_t   offset;
+    seglen_t len;
+    logic    h2c;
+  } xfer_req_t;
+
+  typedef struct packed {
+    tag_t tag;
+    logic error;
+  } xfer_done_t;
+
+  // One command or firmware transfer ready for chunking
+  typedef struct packed {
+    tag_t        tag;
+    kind_e       kind;
+    qid_t        sqid;
+    cid_t        cid;
+    seq_t        seq;
+    ns_t         ns;
+    logic        all_ns;
+    logic        bs4k;
+    chunk_t      last_chunk;
+    logic [15:0] slba_lo;
+    logic [47:0] slba_hi;
+    logic [47:0] slba_hi_inc;
+    logic [15:0] nlb;
+    logic        fua;
+    baddr_t      buf_addr;
+    logic        h2c;
+  } job_t;
+
+  typedef enum logic [1:0] {
+    OP_SET  = 2'd0,
+    OP_STOP = 2'd1,
+    OP_DONE = 2'd2
+  } op_e;
+
+  typedef struct packed {
+    op_e                op;
+    tag_t               tag;
+    status_t            status;
+    logic [TOTAL_W-1:0] total;
+    seq_t               seq;
+  } prog_op_t;
+
+  typedef struct packed {
+    logic [TOTAL_W-1:0] total;
+    logic [TOTAL_W-1:0] done;
+    status_t            status;
+    seq_t               seq;
+  } prog_ent_t;
+
+  typedef enum logic [2:0] {
+    SK_READ   = 3'd0,
+    SK_WRITE  = 3'd1,
+    SK_DSM    = 3'd2,
+    SK_FW_H2C = 3'd3,
+    SK_FW_C2H = 3'd4
+  } slot_kind_e;
+
+  typedef struct packed {
+    tag_t        tag;
+    chunk_t      chunk;
+    slot_kind_e  kind;
+    ns_t         ns;
+    logic [63:0] lba;
+    logic [15:0] nlb;
+    logic        fua;
+  } slot_rec_t;
+
+  // Completion request with what tn_ctl needs for its Abort count
+  typedef struct packed {
+    cpl_req_t cpl;
+    logic     io;
+    seq_t     seq;
+  } cpl_src_t;
+
+  // Sequence numbers wrap, so "a before b" is the sign of a - b
+  function automatic logic seq_before(seq_t a, seq_t b);
+    seq_t diff;
+    diff = a - b;
+    return diff[SEQ_W-1];
+  endfunction
+
+endpackage

@@ -215,13 +215,19 @@ def shuffled(items):
 # ----------------------------------------------------------------------
 # Table
 # ----------------------------------------------------------------------
-def read_table(path):
+DROPPED = "#dropped"
+
+
+def read_table(path, dropped=None):
     rows = []
     if not os.path.exists(path):
         return rows
     with open(path) as f:
         for line in f:
             line = line.rstrip("\n")
+            if line.startswith(DROPPED + "\t") and dropped is not None:
+                dropped.append(dict(zip(COLUMNS, line.split("\t")[1:])))
+                continue
             if not line or line.startswith("#"):
                 continue
             fields = line.split("\t")
@@ -231,13 +237,16 @@ def read_table(path):
     return rows
 
 
-def write_table(path, rows):
+def write_table(path, rows, dropped):
     with open(path, "w") as f:
         for line in HEADER:
             f.write(line + "\n")
         f.write("\t".join(COLUMNS) + "\n")
         for row in rows:
             f.write("\t".join(str(row[c]) for c in COLUMNS) + "\n")
+        # Dropped rows stay listed so that their lines are never drawn again
+        for row in dropped:
+            f.write(DROPPED + "\t" + "\t".join(str(row[c]) for c in COLUMNS) + "\n")
 
 
 def line_present(rtl, row):
@@ -258,14 +267,17 @@ def main():
     parser.add_argument("--dry-run", action="store_true")
     args = parser.parse_args()
 
-    rows = read_table(args.table)
+    dropped = []
+    rows = read_table(args.table, dropped)
     drop = set(args.drop.split(",")) - {""}
     kept = []
     for row in rows:
         if row["id"] in drop:
             print(f"drop {row['id']}: does not build")
+            dropped.append(row)
         elif args.prune and not line_present(args.rtl, row):
             print(f"drop {row['id']}: line gone from {row['file']}")
+            dropped.append(row)
         else:
             kept.append(row)
     rows = kept
@@ -274,8 +286,8 @@ def main():
     have = {"control": 0, "data": 0}
     for row in rows:
         have[row["kind"]] = have.get(row["kind"], 0) + 1
-    taken = {(row["file"], row["old"].strip()) for row in rows}
-    next_id = max([int(r["id"][1:]) for r in rows] + [0]) + 1
+    taken = {(row["file"], row["old"].strip()) for row in rows + dropped}
+    next_id = max([int(r["id"][1:]) for r in rows + dropped] + [0]) + 1
 
     pool = candidates(args.rtl)
     if not pool:
@@ -307,7 +319,7 @@ def main():
         for row in rows[-added:] if added else []:
             print("\t".join(str(row[c]) for c in COLUMNS))
         return 0
-    write_table(args.table, rows)
+    write_table(args.table, rows, dropped)
     return 0
 
 

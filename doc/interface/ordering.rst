@@ -106,12 +106,16 @@ one unit may rely on them at its ports.
 - A CQ post's full check, tail advance and waiting bit are one operation.
   A head doorbell that finds the waiting bit set clears it and sends one
   drain event.
-- tn_sqf presents the fetch-done of a fetch no later than the sqe message of
-  its last entry, when every older fetch of that SQ has returned. tn_qtab
-  takes a waiting fetch-done ahead of a waiting SQ head read. Without this,
-  a command can be completed with an SQHD that does not cover its own entry,
-  and a host that frees SQ slots by SQHD can stall with the SQ full and no
-  CQE to come.
+- tn_sqf presents the fetch-done of a fetch within a few cycles of its
+  last beat, once every older fetch of that SQ has returned, and tn_qtab
+  takes a waiting fetch-done ahead of a waiting SQ head read. A command
+  needs more cycles than that from its SQE's arrival to its SQ head read
+  (decode, completion request, completion-info read), so its SQHD covers
+  its own entry unless an older fetch of the SQ is still out. This rests on
+  pipeline depth and no assertion checks it. The top-level host model frees
+  SQ slots only by SQHD, so an SQHD that lagged at the end of a run would
+  show as a stalled test. A lagging SQHD would stall a host that waits for
+  SQ space with no CQE left to come.
 - The drain event and the post answers may reach tn_cq in any order. A
   drain attempt that finds the CQ full stops the drain of its CQ only if no
   drain event has arrived since that attempt was picked.

@@ -1,0 +1,37 @@
+# Top-level testbench of tn_top
+
+MAKEFLAGS += --no-print-directory
+
+DV := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+BUILD ?= $(abspath $(DV)/../build/dv)
+RTL_F ?= $(abspath $(DV)/../rtl/tn_top.f)
+JOBS ?= $(shell nproc)
+SUITE ?= $(DV)/tests/cases/suite.txt
+
+TB_SRCS := $(wildcard $(DV)/tb/*.cpp)
+TB_HDRS := $(wildcard $(DV)/tb/*.h)
+RTL_SRCS := $(shell find $(DV)/../rtl -name '*.sv' -o -name '*.svh' -o -name '*.f')
+
+# Lint warnings are reported by the lint target, so they must not stop a
+# simulation build here.
+VFLAGS := --cc --exe --build -j $(JOBS) --top-module tn_top \
+  --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+  -CFLAGS "-std=c++20 -O2 -I$(DV)/tb" \
+  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2"
+
+SIM := $(BUILD)/obj/Vtn_top
+
+.PHONY: build test clean
+
+build: $(SIM)
+
+$(SIM): $(TB_SRCS) $(TB_HDRS) $(RTL_SRCS)
+	mkdir -p $(BUILD)/obj
+	verilator $(VFLAGS) -Mdir $(BUILD)/obj -F $(RTL_F) $(TB_SRCS) -o Vtn_top
+
+test: build
+	python3 $(DV)/run_tests.py --sim $(SIM) --suite $(SUITE) \
+	  --known $(DV)/known_issues.txt --logs $(BUILD)/logs -j $(JOBS)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,1175 @@
+// Test environment: the design, its peers, the host driver and scoreboards
+#pragma once
+
+#include <algorithm>
+#include <cinttypes>
+
+#include "Vtn_top.h"
+#include "ref.h"
+#include "verilated.h"
+#include "verilated_syms.h"
+
+namespace tb {
+
+// Host memory map
+constexpr uint64_t SQ_REGION = 0x0000100000000000ull;
+constexpr uint64_t CQ_REGION = 0x0000200000000000ull;
+constexpr uint64_t DATA_REGION = 0x0000300000000000ull;
+constexpr uint64_t LIST_REGION = 0x0000400000000000ull;
+constexpr uint64_t REGION_SIZE = 0x0000100000000000ull;
+constexpr uint64_t MSIX_BASE = 0xfee00000ull;
+
+// Buffer map
+constexpr uint64_t SLOT_BASE = 0x1000000000ull;
+constexpr uint64_t FW_SCRATCH = 0x2000000000ull;
+
+// BAR0 and APB offsets
+constexpr uint32_t R_CAP = 0x00, R_VS = 0x08, R_CC = 0x14, R_CSTS = 0x1c, R_AQA = 0x24, R_ASQ = 0x28, R_ACQ = 0x30;
+constexpr uint32_t F_ID = 0x000, F_EVT_STATUS = 0x004, F_EVT_ENABLE = 0x008, F_DBERR_INFO = 0x00c;
+constexpr uint32_t F_SLOT_BASE_LO = 0x010, F_SLOT_BASE_HI = 0x014, F_SLOT_COUNT = 0x018, F_ARB = 0x01c;
+constexpr uint32_t F_COAL = 0x020, F_COAL_TICK = 0x024, F_PWR = 0x028, F_CSTS_VIEW = 0x02c, F_CC_VIEW = 0x030;
+constexpr uint32_t F_CTL_STATUS = 0x100, F_CTL_ACK = 0x104, F_CTL_FATAL = 0x108;
+constexpr uint32_t F_VEC_CD = 0x200, F_NS = 0x400;
+constexpr uint32_t F_MB_POP = 0x800, F_MB_SEL = 0x804, F_MB_HOLD = 0x808, F_MB_STATUS = 0x80c;
+constexpr uint32_t F_XFER_ADDR_LO = 0x810, F_XFER_ADDR_HI = 0x814, F_XFER_OFFSET = 0x818, F_XFER_CTRL = 0x81c;
+constexpr uint32_t F_XFER_DONE = 0x820, F_CPL_DW0 = 0x824, F_CPL_CTRL = 0x828, F_SQE = 0x840;
+inline uint32_t f_abort_ctrl(unsigned n) { return 0x110 + 16 * n; }
+inline uint32_t f_abort_id(unsigned n) { return 0x114 + 16 * n; }
+inline uint32_t f_sq(unsigned q, unsigned f) { return 0x4000 + 0x20 * q + 4 * f; }
+inline uint32_t f_cq(unsigned q, unsigned f) { return 0x6000 + 0x20 * q + 4 * f; }
+enum QField { QF_BASE_LO, QF_BASE_HI, QF_SIZE, QF_CFG, QF_DB, QF_ISSUE_HEAD, QF_HEAD, QF_OUTSTANDING };
+
+enum EvtBit {
+  EV_INV_DB,
+  EV_ADMIN,
+  EV_XFER_DONE,
+  EV_SQE_RD_ERR,
+  EV_HOST_WR_ERR,
+  EV_STRAY,
+  EV_ENABLED,
+  EV_RESET_QUIET,
+  EV_SHUTDOWN_QUIET,
+  EV_ABORT_CLOSED,
+  EV_COUNT
+};
+
+constexpr unsigned NUM_UNITS = 9;
+static const char* const UNIT_NAMES[NUM_UNITS] = {"qtab", "arb", "sqf", "cmd", "prp", "dma", "hif", "cq", "irq"};
+
+// PRP layout choices for one command
+struct PrpOpts {
+  unsigned offset = 0;       // PRP1 offset in its page, a multiple of 4
+  unsigned list_offset = 0;  // offset of the first list entry in its page
+  bool contiguous = false;   // data pages back to back
+  bool bad_list_entry = false;
+};
+
+struct HostSq {
+  bool exists = false;
+  uint64_t base = 0;
+  unsigned size = 0, tail = 0, head = 0, cqid = 0;
+  std::map<uint16_t, CmdP> out;
+  uint16_t next_cid = 0;
+  bool hold_doorbell = false;
+  // Bus view
+  unsigned rung_tail = 0;
+  std::vector<bool> arrived;
+  unsigned arrived_head = 0, last_sqhd = 0;
+  uint64_t db_cycle = 0, last_sqe_ar = 0;
+  bool db_waiting = false;
+  std::vector<uint64_t> db_latency;
+  uint64_t fetched = 0, completed = 0;
+};
+
+struct HostCq {
+  bool exists = false;
+  uint64_t base = 0;
+  unsigned size = 0, vector = 0;
+  bool ien = false;
+  // Controller side as seen on the bus
+  unsigned ctl_tail = 0;
+  bool ctl_phase = true;
+  unsigned head_seen = 0;
+  uint64_t posted = 0;
+  // Host side
+  unsigned head = 0;
+  bool phase = true;
+  bool reap = true;
+  uint64_t reaped = 0;
+};
+
+class Env {
+ public:
+  VerilatedContext* ctx;
+  Vtn_top* top;
+  NsCfg ns[32];
+  HostAxi host;
+  BufAxi buf;
+  Backend be;
+  AxilMaster bar;
+  ApbMaster apb;
+  QChan qc;
+  Ref ref;
+  HostSq sq[NUM_QUEUES];
+  HostCq cq[NUM_QUEUES];
+
+  uint64_t now = 0;
+  uint64_t max_cycles = 2000000;
+  uint64_t watchdog = 300000;
+  bool in_reset = true;
+  uint64_t reset_assert_errors = 0;
+  unsigned reset_gen = 0;
+  std::string name;
+
+  // MSI-X view
+  bool msix_masked[NUM_QUEUES];
+  uint64_t msix_pending_cqe[NUM_QUEUES]{};  // messages owed, one per CQE
+  bool msix_held[NUM_QUEUES]{};             // one message owed from a mask
+  uint64_t msix_count[NUM_QUEUES]{};
+  bool strict_msix = true;           // one message per CQE, with coalescing off
+  uint64_t quiet_from = UINT64_MAX;  // no CQE or MSI-X may be issued from this cycle on
+
+  // Firmware view
+  uint64_t evt_count[EV_COUNT]{};
+  std::vector<uint32_t> dberr_info;
+  std::deque<uint32_t> xfer_done;
+  std::vector<unsigned> held_tags;
+  bool fw_auto_ack_reset = true, fw_auto_ack_shutdown = true;
+  bool fw_busy = false;
+  unsigned fw_gen = 0;
+
+  // Figures
+  uint64_t unit_on[NUM_UNITS]{}, clock_cycles = 0, clock_stopped_cycles = 0;
+  std::vector<uint64_t> cpl_latency;  // back-end response to CQE AW
+  uint64_t cqe_count = 0, cmds_done = 0, progress = 0;
+  uint64_t window_start = 0;
+
+  std::function<void()> each_cycle;
+
+  Env(VerilatedContext* c, const std::string& n)
+      : ctx(c),
+        top(new Vtn_top(c, "TOP")),
+        host(top),
+        buf(top),
+        be(top, &buf, ns),
+        bar(top),
+        apb(top),
+        qc(top),
+        ref(ns),
+        name(n) {
+    for (auto& m : msix_masked) m = true;
+    ref.media_err = &be.media_err;
+    be.slot_base = SLOT_BASE;
+    host.is_data_addr = [](uint64_t a) { return a >= DATA_REGION && a < DATA_REGION + REGION_SIZE; };
+    host.on_ar = [this](const HostRead& r) { on_host_ar(r); };
+    host.on_rdone = [this](const HostRead& r) { on_host_rdone(r); };
+    host.on_write = [this](const HostWrite& w) { on_host_write(w); };
+    bar.on_write_accept = [this](const RegOp& op) { on_bar_write(op); };
+    be.on_desc = [this](const BeDesc& d) { on_be_desc(d); };
+    be.on_rsp = [this](const BeDesc& d, unsigned s) {
+      rsp_cycle_[d.tag] = now;
+      progress++;
+    };
+    find_unit_en();
+    drive_idle();
+    // A falling edge on rst_ni at time zero, so asynchronous resets apply
+    // before the first clock edge
+    top->rst_ni = 1;
+    top->eval();
+    top->rst_ni = 0;
+    top->eval();
+  }
+  ~Env() {
+    top->final();
+    delete top;
+  }
+
+  // ------------------------------------------------------------------
+  // Clock and resets
+  // ------------------------------------------------------------------
+  void drive_idle() {
+    top->clk_i = 0;
+    top->rst_ni = 0;
+    top->test_en_i = 0;
+    top->qreqn_i = 1;
+    top->msix_en_i = 1;
+    top->msix_fmask_i = 0;
+    top->flr_req_i = 0;
+    top->s_axil_awvalid_i = top->s_axil_wvalid_i = top->s_axil_arvalid_i = 0;
+    top->s_axil_bready_i = top->s_axil_rready_i = 1;
+    top->m_host_arready_i = top->m_host_awready_i = top->m_host_wready_i = 0;
+    top->m_host_rvalid_i = top->m_host_bvalid_i = 0;
+    top->m_buf_arready_i = top->m_buf_awready_i = top->m_buf_wready_i = 0;
+    top->m_buf_rvalid_i = top->m_buf_bvalid_i = 0;
+    top->be_desc_ready_i = top->be_cancel_ready_i = 0;
+    top->be_rsp_valid_i = 0;
+    top->apb_psel_i = top->apb_penable_i = 0;
+  }
+
+  void cycle() {
+    top->eval();
+    if (!in_reset) qc.step(now);
+    bool stopped = qc.clock_stopped();
+    // With the instance clock stopped no transfer can complete, but the
+    // peers keep their own clocks and go on driving their valids
+    if (!in_reset && !stopped) {
+      host.pre_edge(now);
+      buf.pre_edge(now);
+      be.pre_edge(now);
+      bar.pre_edge(now);
+      apb.pre_edge(now);
+    }
+    if (!stopped) {
+      top->clk_i = 1;
+      top->eval();
+      sample_unit_en();
+      top->clk_i = 0;
+      clock_cycles++;
+    } else {
+      clock_stopped_cycles++;
+    }
+    if (!in_reset) {
+      host.post_edge(now);
+      buf.post_edge(now);
+      be.post_edge(now);
+      bar.post_edge(now);
+      apb.post_edge(now);
+    }
+    advance();
+  }
+
+  void advance() {
+    now++;
+    log().cycle = now;
+    if (ctx->errorCount() > design_errors_) {
+      design_errors_ = ctx->errorCount();
+      // Assertions are disabled in reset, so one that fires there is kept
+      // apart and checked by the reset_assertions test alone
+      if (in_reset || now < reset_end_ + 3) {
+        reset_assert_errors++;
+        note("design assertion failed during reset");
+      } else {
+        fail("design assertion failed");
+      }
+    }
+    if (each_cycle) each_cycle();
+    sched().run();
+    check_watchdog();
+  }
+
+  // Hard reset of the design and every peer
+  void hard_reset(unsigned cycles_low = 8) {
+    in_reset = true;
+    reset_gen++;
+    top->rst_ni = 0;
+    host.reset();
+    buf.reset();
+    be.reset();
+    bar.reset();
+    apb.reset();
+    qc.reset();
+    drive_idle();
+    for (unsigned i = 0; i < cycles_low; i++) cycle();
+    forget_controller_state(true);
+    top->rst_ni = 1;
+    in_reset = false;
+    reset_end_ = now;
+  }
+
+  // Drop everything the host had in flight after a reset of the controller
+  void forget_controller_state(bool hard) {
+    for (unsigned q = 0; q < NUM_QUEUES; q++) {
+      for (auto& [cid, c] : sq[q].out) {
+        c->dropped = true;
+        ref.drop_io(*c);
+      }
+      sq[q] = HostSq{};
+      cq[q] = HostCq{};
+    }
+    ref.controller_reset();
+    for (unsigned v = 0; v < NUM_QUEUES; v++) {
+      msix_pending_cqe[v] = 0;
+      msix_held[v] = false;
+    }
+    if (hard)
+      for (auto& m : msix_masked) m = true;
+    tag_cmd_.clear();
+    page_owner_.clear();
+  }
+
+  bool outstanding() const {
+    for (unsigned q = 0; q < NUM_QUEUES; q++)
+      if (!sq[q].out.empty()) return true;
+    return false;
+  }
+  size_t outstanding_count() const {
+    size_t n = 0;
+    for (unsigned q = 0; q < NUM_QUEUES; q++) n += sq[q].out.size();
+    return n;
+  }
+
+  void check_watchdog() {
+    if (progress != last_progress_ || !outstanding()) {
+      last_progress_ = progress;
+      last_progress_cycle_ = now;
+    } else if (now - last_progress_cycle_ > watchdog) {
+      fail("no progress for %" PRIu64 " cycles with %zu commands outstanding", watchdog, outstanding_count());
+      note("firmware events: reset quiet %llu, shutdown quiet %llu, enabled %llu; back end open %zu, host reads %zu",
+           (unsigned long long)evt_count[EV_RESET_QUIET], (unsigned long long)evt_count[EV_SHUTDOWN_QUIET],
+           (unsigned long long)evt_count[EV_ENABLED], be.outstanding(), host.reads_outstanding());
+      int shown = 0;
+      for (unsigned q = 0; q < NUM_QUEUES && shown < 4; q++)
+        for (auto& [cid, c] : sq[q].out) {
+          if (shown++ == 4) break;
+          note("waiting: SQ %u CID %u opcode %02x submitted @%" PRIu64 ", SQ fetched head %u tail %u", q, cid,
+               c->opcode(), c->submitted, sq[q].arrived_head, sq[q].rung_tail);
+        }
+      last_progress_cycle_ = now;
+    }
+    if (now > max_cycles && !log().failed) fail("test ran past %" PRIu64 " cycles", max_cycles);
+  }
+
+  // ------------------------------------------------------------------
+  // Clock-enable duty from tn_pwr
+  // ------------------------------------------------------------------
+  void find_unit_en() {
+    const VerilatedScopeNameMap* m = ctx->scopeNameMap();
+    if (!m) return;
+    for (const auto& [scope_name, scope] : *m) {
+      const VerilatedVarNameMap* vars = scope->varsp();
+      if (!vars) continue;
+      auto it = vars->find("unit_en");
+      if (it == vars->end()) continue;
+      unit_en_ = &it->second;
+      break;
+    }
+  }
+  bool have_unit_en() const { return unit_en_ != nullptr; }
+  void sample_unit_en() {
+    if (!unit_en_) return;
+    uint32_t v = 0;
+    void* d = unit_en_->datap();
+    if (unit_en_->entSize() <= 1)
+      v = *(uint8_t*)d;
+    else if (unit_en_->entSize() <= 2)
+      v = *(uint16_t*)d;
+    else
+      v = *(uint32_t*)d;
+    for (unsigned u = 0; u < NUM_UNITS; u++) unit_on[u] += (v >> u) & 1;
+  }
+  void reset_figures() {
+    for (auto& u : unit_on) u = 0;
+    clock_cycles = clock_stopped_cycles = 0;
+    window_start = now;
+    host.r_beats = host.r_payload_beats = host.w_beats = host.w_payload_beats = 0;
+    cpl_latency.clear();
+  }
+  double duty(unsigned u) const {
+    uint64_t total = clock_cycles + clock_stopped_cycles;
+    return total ? 100.0 * unit_on[u] / total : 0.0;
+  }
+  void print_duty(const char* label = "duty") {
+    if (!unit_en_) {
+      std::printf("FIGURE %s unavailable (tn_pwr unit_en not public)\n", label);
+      return;
+    }
+    std::printf("FIGURE %s", label);
+    for (unsigned u = 0; u < NUM_UNITS; u++) std::printf(" %s=%.2f%%", UNIT_NAMES[u], duty(u));
+    std::printf("\n");
+  }
+
+  // ------------------------------------------------------------------
+  // Host memory allocation
+  // ------------------------------------------------------------------
+  uint64_t alloc_page(uint64_t region) {
+    for (;;) {
+      uint64_t p = region + (urand(1, (1ull << 28) - 1) << 12);
+      if (!used_pages_.count(p)) {
+        used_pages_.insert(p);
+        return p;
+      }
+    }
+  }
+  void free_page(uint64_t p) { used_pages_.erase(p); }
+
+  // ------------------------------------------------------------------
+  // Commands
+  // ------------------------------------------------------------------
+  CmdP new_cmd(unsigned opcode) {
+    auto c = std::make_shared<Cmd>();
+    c->dw[0] = opcode;
+    return c;
+  }
+
+  // Data pages and PRP entries for a transfer
+  void build_prp(Cmd& c, size_t len, const PrpOpts& o) {
+    c.len = len;
+    c.offset = o.offset;
+    size_t npages = (o.offset + len + 4095) / 4096;
+    c.pages.clear();
+    if (o.contiguous) {
+      uint64_t first = alloc_page(DATA_REGION);
+      for (size_t i = 0; i < npages; i++) {
+        uint64_t p = first + 4096 * i;
+        used_pages_.insert(p);
+        c.pages.push_back(p);
+      }
+    } else {
+      for (size_t i = 0; i < npages; i++) c.pages.push_back(alloc_page(DATA_REGION));
+    }
+    uint64_t prp1 = c.pages[0] + o.offset, prp2 = 0;
+    if (npages == 2) {
+      prp2 = c.pages[1];
+    } else if (npages > 2) {
+      uint64_t lp = alloc_page(LIST_REGION);
+      c.list_pages.push_back(lp);
+      uint64_t at = lp + o.list_offset;
+      prp2 = at;
+      for (size_t i = 1; i < npages; i++) {
+        bool page_end = ((at + 8) & 4095) == 0;
+        if (page_end && i + 1 < npages) {
+          uint64_t next = alloc_page(LIST_REGION);
+          c.list_pages.push_back(next);
+          host.mem.wr64(at, next);
+          at = next;
+        }
+        uint64_t entry = c.pages[i];
+        if (o.bad_list_entry && i == npages - 1) {
+          entry += 0x200;
+          c.list_entry_offset = true;
+        }
+        host.mem.wr64(at, entry);
+        at += 8;
+      }
+    }
+    c.dw[6] = (uint32_t)prp1;
+    c.dw[7] = (uint32_t)(prp1 >> 32);
+    c.dw[8] = (uint32_t)prp2;
+    c.dw[9] = (uint32_t)(prp2 >> 32);
+  }
+
+  // Read or write of nlb+1 blocks
+  CmdP make_rw(bool write, unsigned nsid, uint64_t slba, unsigned nlb, PrpOpts o = {}) {
+    auto c = new_cmd(write ? 0x01 : 0x02);
+    c->dw[1] = nsid;
+    c->dw[10] = (uint32_t)slba;
+    c->dw[11] = (uint32_t)(slba >> 32);
+    c->dw[12] = nlb;
+    unsigned bs = (nsid >= 1 && nsid <= 32) ? ns[nsid - 1].bs() : 512;
+    size_t len = (size_t)(nlb + 1) * bs;
+    if (len > MAX_XFER + 4096) len = 4096;
+    c->c2h = !write;
+    build_prp(*c, len, o);
+    if (write) {
+      c->wdata.resize(len);
+      for (auto& b : c->wdata) b = urand(0, 255);
+      for (size_t i = 0; i < len; i++) host.mem.set(c->host_addr(i), c->wdata[i]);
+    }
+    return c;
+  }
+
+  CmdP make_flush(unsigned nsid) {
+    auto c = new_cmd(0x00);
+    c->dw[1] = nsid;
+    return c;
+  }
+  CmdP make_write_zeroes(unsigned nsid, uint64_t slba, unsigned nlb) {
+    auto c = new_cmd(0x08);
+    c->dw[1] = nsid;
+    c->dw[10] = (uint32_t)slba;
+    c->dw[11] = (uint32_t)(slba >> 32);
+    c->dw[12] = nlb;
+    return c;
+  }
+
+  // Place a command on an SQ and ring its doorbell unless held
+  CmdP submit(unsigned q, CmdP c, bool ring = true) {
+    HostSq& s = sq[q];
+    if (!s.exists) {
+      fail("submit to SQ %u that the host has not created", q);
+      return c;
+    }
+    if ((s.tail + 1) % s.size == s.head) {
+      fail("test bug: SQ %u full", q);
+      return c;
+    }
+    do {
+      s.next_cid++;
+    } while (s.out.count(s.next_cid));
+    c->cid = s.next_cid;
+    c->sqid = q;
+    c->dw[0] = (c->dw[0] & 0xffff) | (uint32_t)c->cid << 16;
+    if (q == 0)
+      ref.predict_admin(*c);
+    else
+      ref.predict_io(*c);
+    uint64_t a = s.base + 64ull * s.tail;
+    for (int i = 0; i < 16; i++) host.mem.wr32(a + 4 * i, c->dw[i]);
+    s.tail = (s.tail + 1) % s.size;
+    s.out[c->cid] = c;
+    c->submitted = now;
+    for (uint64_t p : c->pages) page_owner_[p] = c;
+    for (uint64_t p : c->list_pages) page_owner_[p] = c;
+    if (ring && !s.hold_doorbell) ring_sq(q);
+    return c;
+  }
+  bool sq_full(unsigned q) const { return (sq[q].tail + 1) % sq[q].size == sq[q].head; }
+  void ring_sq(unsigned q) { bar.post(0x1000 + 8 * q, sq[q].tail); }
+
+  Task<> wait_done(CmdP c) {
+    co_await until([c = c.get()] { return c->done || c->dropped; });
+  }
+  Task<CmdP> run_admin(CmdP c) {
+    submit(0, c);
+    co_await until([c = c.get()] { return c->done || c->dropped; });
+    co_return c;
+  }
+
+  // Create an I/O CQ and SQ pair through the admin queue
+  Task<bool> create_cq(unsigned q, unsigned size, unsigned vector, bool ien = true, uint64_t base = 0) {
+    auto c = new_cmd(0x05);
+    if (!base) base = CQ_REGION + ((uint64_t)q << 24);
+    c->dw[6] = (uint32_t)base;
+    c->dw[7] = (uint32_t)(base >> 32);
+    c->dw[10] = q | (size - 1) << 16;
+    c->dw[11] = 1 | (ien ? 2 : 0) | vector << 16;
+    // Zero the ring so stale phase bits do not look like entries
+    for (uint64_t i = 0; i < 16ull * size; i += 4096) host.mem.write(base + i, std::vector<uint8_t>(4096).data(), 4096);
+    co_await run_admin(c);
+    if (c->status != ST_OK) co_return false;
+    HostCq& h = cq[q];
+    h = HostCq{};
+    h.exists = true;
+    h.base = base;
+    h.size = size;
+    h.vector = vector;
+    h.ien = ien;
+    co_return true;
+  }
+  Task<bool> create_sq(unsigned q, unsigned size, unsigned cqid, unsigned prio = 0, uint64_t base = 0) {
+    auto c = new_cmd(0x01);
+    if (!base) base = SQ_REGION + ((uint64_t)q << 24);
+    c->dw[6] = (uint32_t)base;
+    c->dw[7] = (uint32_t)(base >> 32);
+    c->dw[10] = q | (size - 1) << 16;
+    c->dw[11] = 1 | prio << 1 | cqid << 16;
+    co_await run_admin(c);
+    if (c->status != ST_OK) co_return false;
+    HostSq& h = sq[q];
+    h = HostSq{};
+    h.exists = true;
+    h.base = base;
+    h.size = size;
+    h.cqid = cqid;
+    h.arrived.assign(size, false);
+    co_return true;
+  }
+  Task<bool> create_pair(unsigned q, unsigned size, unsigned vector = 0, unsigned prio = 0) {
+    if (!vector) vector = q;
+    if (!co_await create_cq(q, size, vector)) co_return false;
+    co_return co_await create_sq(q, size, q, prio);
+  }
+
+  // MSI-X table entry, unmasked
+  Task<> setup_msix(unsigned v, bool unmask = true) {
+    co_await bar.write(0x2000 + 16 * v, (uint32_t)(MSIX_BASE + 4 * v));
+    co_await bar.write(0x2004 + 16 * v, 0);
+    co_await bar.write(0x2008 + 16 * v, 0x1000 + v);
+    if (unmask) co_await bar.write(0x200c + 16 * v, 0);
+  }
+
+  // Bring up: firmware settings, admin queues, CC.EN and CSTS.RDY
+  Task<bool> enable(unsigned asize = 32, unsigned ams = 0) {
+    quiet_from = UINT64_MAX;
+    HostSq& s = sq[0];
+    HostCq& c = cq[0];
+    s = HostSq{};
+    c = HostCq{};
+    s.base = SQ_REGION;
+    s.size = asize;
+    s.arrived.assign(asize, false);
+    c.base = CQ_REGION;
+    c.size = asize;
+    c.ien = true;
+    for (uint64_t i = 0; i < 16ull * asize; i += 4096)
+      host.mem.write(c.base + i, std::vector<uint8_t>(4096).data(), 4096);
+    co_await bar.write(R_AQA, (asize - 1) | (asize - 1) << 16);
+    co_await bar.write(R_ASQ, (uint32_t)s.base);
+    co_await bar.write(R_ASQ + 4, (uint32_t)(s.base >> 32));
+    co_await bar.write(R_ACQ, (uint32_t)c.base);
+    co_await bar.write(R_ACQ + 4, (uint32_t)(c.base >> 32));
+    co_await setup_msix(0);
+    co_await bar.write(R_CC, 1 | 6 << 16 | 4 << 20 | ams << 11);
+    uint64_t t0 = now;
+    for (;;) {
+      uint32_t csts = co_await bar.read(R_CSTS);
+      if (csts & 1) break;
+      if (now - t0 > 20000) {
+        fail("CSTS.RDY did not rise after CC.EN");
+        co_return false;
+      }
+      co_await cycles(20);
+    }
+    s.exists = c.exists = true;
+    co_return true;
+  }
+
+  // CC.EN to 0 and wait for CSTS.RDY to fall
+  Task<bool> disable() {
+    uint32_t cc = co_await bar.read(R_CC);
+    co_await bar.write(R_CC, cc & ~1u);
+    uint64_t t0 = now;
+    for (;;) {
+      uint32_t csts = co_await bar.read(R_CSTS);
+      if (!(csts & 1)) break;
+      if (now - t0 > 200000) {
+        fail("CSTS.RDY did not fall after CC.EN cleared");
+        co_return false;
+      }
+      co_await cycles(50);
+    }
+    forget_controller_state(false);
+    co_return true;
+  }
+
+  // Shutdown notification, 1 normal or 2 abrupt; waits for SHST complete
+  Task<bool> shutdown(unsigned shn) {
+    uint32_t cc = co_await bar.read(R_CC);
+    co_await bar.write(R_CC, (cc & ~(3u << 14)) | shn << 14);
+    uint64_t t0 = now;
+    for (;;) {
+      uint32_t csts = co_await bar.read(R_CSTS);
+      if (((csts >> 2) & 3) == 2) break;
+      if (now - t0 > 300000) {
+        fail("CSTS.SHST did not reach complete");
+        co_return false;
+      }
+      co_await cycles(50);
+    }
+    co_return true;
+  }
+
+  // Host reaper: consumes posted entries and rings CQ head doorbells
+  Task<> reaper() {
+    unsigned gen = reset_gen;
+    for (;;) {
+      co_await cycles(1);
+      if (gen != reset_gen) gen = reset_gen;
+      for (unsigned q = 0; q < NUM_QUEUES; q++) {
+        HostCq& h = cq[q];
+        if (!h.exists || !h.reap || h.reaped == h.posted) continue;
+        unsigned n = 0;
+        while (h.reaped < h.posted) {
+          uint32_t dw3 = host.mem.rd32(h.base + 16ull * h.head + 12);
+          if (((dw3 >> 16) & 1) != h.phase) {
+            fail("CQ %u entry %u phase %u in memory, host expects %u", q, h.head, (dw3 >> 16) & 1, h.phase);
+            break;
+          }
+          h.head = (h.head + 1) % h.size;
+          if (h.head == 0) h.phase = !h.phase;
+          h.reaped++;
+          n++;
+        }
+        if (n) bar.post(0x1004 + 8 * q, h.head);
+      }
+    }
+  }
+
+  // ------------------------------------------------------------------
+  // Firmware model
+  // ------------------------------------------------------------------
+  Task<> fw_init() {
+    co_await apb.write(F_EVT_ENABLE, (1u << EV_COUNT) - 1);
+    co_await apb.write(F_SLOT_BASE_LO, (uint32_t)SLOT_BASE);
+    co_await apb.write(F_SLOT_BASE_HI, (uint32_t)(SLOT_BASE >> 32));
+    for (unsigned n = 0; n < 32; n++) {
+      co_await apb.write(F_NS + 16 * n, (uint32_t)ns[n].size);
+      co_await apb.write(F_NS + 16 * n + 4, (uint32_t)(ns[n].size >> 32));
+      co_await apb.write(F_NS + 16 * n + 8, (ns[n].active ? 1 : 0) | (ns[n].blk4k ? 2 : 0));
+    }
+    // Coalescing off for every vector, so each CQE gets its own message
+    for (unsigned k = 0; k < 5; k++) co_await apb.write(F_VEC_CD + 4 * k, 0xffffffffu);
+  }
+
+  Task<> fw_loop() {
+    for (;;) {
+      unsigned gen = reset_gen;
+      co_await until([this, gen] { return top->fw_irq_o || gen != reset_gen; });
+      if (gen != reset_gen) continue;
+      uint32_t s = co_await apb.read(F_EVT_STATUS);
+      if (!s || gen != reset_gen) {
+        co_await cycles(4);
+        continue;
+      }
+      if (s & 1u << EV_INV_DB) dberr_info.push_back(co_await apb.read(F_DBERR_INFO));
+      co_await apb.write(F_EVT_STATUS, s);
+      for (unsigned b = 0; b < EV_COUNT; b++)
+        if ((s >> b) & 1) evt_count[b]++;
+      if (s & 1u << EV_XFER_DONE) {
+        for (;;) {
+          uint32_t d = co_await apb.read(F_XFER_DONE);
+          if (!(d >> 31)) break;
+          xfer_done.push_back(d);
+        }
+      }
+      if (s & 1u << EV_ADMIN) {
+        for (;;) {
+          uint32_t p = co_await apb.read(F_MB_POP);
+          if (!(p >> 31) || gen != reset_gen) break;
+          sched().spawn(fw_admin(p & 1023));
+        }
+      }
+      // Every CQE and MSI-X write handed to the host interface before the
+      // reset began has been answered by the time the reset is quiet
+      if (s & 1u << EV_RESET_QUIET) quiet_from = std::min(quiet_from, now);
+      if ((s & 1u << EV_RESET_QUIET) && fw_auto_ack_reset) co_await apb.write(F_CTL_ACK, 1);
+      if ((s & 1u << EV_SHUTDOWN_QUIET) && fw_auto_ack_shutdown) co_await apb.write(F_CTL_ACK, 2);
+    }
+  }
+
+  Task<> fw_lock() {
+    co_await until([this] { return !fw_busy; });
+    fw_busy = true;
+  }
+
+  Task<> fw_complete(unsigned tag, unsigned status, uint32_t dw0) {
+    co_await fw_lock();
+    co_await apb.write(F_CPL_DW0, dw0);
+    co_await apb.write(F_CPL_CTRL, tag | status << 17);
+    fw_busy = false;
+  }
+
+  // One admin command in the mailbox
+  Task<> fw_admin(unsigned tag) {
+    co_await fw_lock();
+    co_await apb.write(F_MB_SEL, tag);
+    uint32_t dw[16];
+    for (int i = 0; i < 16; i++) dw[i] = co_await apb.read(F_SQE + 4 * i);
+    fw_busy = false;
+    unsigned opc = dw[0] & 0xff;
+    unsigned q = dw[10] & 0xffff;
+    switch (opc) {
+      case 0x06: {
+        // Identify: the structure goes out from the firmware scratch area
+        unsigned cns = dw[10] & 0xff;
+        uint64_t src = FW_SCRATCH + 4096ull * (tag % 64);
+        for (unsigned i = 0; i < 4096; i++) buf.mem.set(src + i, FwPolicy::identify_byte(cns, i));
+        co_await fw_lock();
+        co_await apb.write(F_XFER_ADDR_LO, (uint32_t)src);
+        co_await apb.write(F_XFER_ADDR_HI, (uint32_t)(src >> 32));
+        co_await apb.write(F_XFER_OFFSET, 0);
+        co_await apb.write(F_XFER_CTRL, tag | 4096u << 13);
+        fw_busy = false;
+        co_await fw_complete(tag, ST_OK, 0);
+        break;
+      }
+      case 0x09: {
+        unsigned fid = dw[10] & 0xff;
+        uint32_t dw0 = 0;
+        if (fid == 0x01) co_await apb.write(F_ARB, dw[11]);
+        if (fid == 0x08) co_await apb.write(F_COAL, dw[11] & 0xffff);
+        if (fid == 0x07) dw0 = FwPolicy::NUM_QUEUES_DW0;
+        co_await fw_complete(tag, ST_OK, dw0);
+        break;
+      }
+      case 0x0a: {
+        unsigned fid = dw[10] & 0xff;
+        co_await fw_complete(tag, ST_OK, fid == 0x07 ? FwPolicy::NUM_QUEUES_DW0 : 0);
+        break;
+      }
+      case 0x00:
+      case 0x04: {
+        uint32_t cfg_addr = opc == 0x00 ? f_sq(q, QF_CFG) : f_cq(q, QF_CFG);
+        uint32_t cfg = (q && q < NUM_QUEUES) ? co_await apb.read(cfg_addr) : 0;
+        if (!((cfg >> 16) & 1)) {
+          co_await fw_complete(tag, ST_INVALID_QID, 0);
+          break;
+        }
+        co_await apb.write(cfg_addr, cfg & ~(1u << 16));
+        if (opc == 0x00) {
+          for (;;) {
+            uint32_t o = co_await apb.read(f_sq(q, QF_OUTSTANDING));
+            if (o == 0) break;
+            co_await cycles(16);
+          }
+        }
+        co_await fw_complete(tag, ST_OK, 0);
+        break;
+      }
+      case 0x08: {
+        unsigned asq = dw[10] & 0xffff, acid = dw[10] >> 16;
+        if (asq == 0) {
+          co_await fw_complete(tag, ST_OK, 1);
+          break;
+        }
+        co_await until([this] { return abort_free_ != 0; });
+        unsigned slot = __builtin_ctz(abort_free_);
+        abort_free_ &= ~(1u << slot);
+        co_await apb.write(f_abort_id(slot), acid | asq << 16);
+        co_await apb.write(f_abort_ctrl(slot), 1);
+        uint32_t st = 0;
+        for (;;) {
+          st = co_await apb.read(f_abort_ctrl(slot));
+          if (st & 2) break;
+          co_await cycles(16);
+        }
+        co_await apb.write(f_abort_ctrl(slot), 2);
+        abort_free_ |= 1u << slot;
+        co_await fw_complete(tag, ST_OK, (st & 4) ? 0 : 1);
+        break;
+      }
+      case 0x0c:
+        co_await apb.write(F_MB_HOLD, tag | 1u << 31);
+        held_tags.push_back(tag);
+        break;
+      default:
+        co_await fw_complete(tag, ST_INVALID_OPCODE, 0);
+    }
+  }
+
+  // Finish one held Asynchronous Event Request
+  Task<> fw_release_aer() {
+    if (held_tags.empty()) co_return;
+    unsigned tag = held_tags.front();
+    held_tags.erase(held_tags.begin());
+    co_await apb.write(F_MB_HOLD, tag);
+    co_await fw_complete(tag, ST_OK, 0);
+  }
+
+  // ------------------------------------------------------------------
+  // Scoreboards
+  // ------------------------------------------------------------------
+  int sq_of_addr(uint64_t a) const {
+    if (a < SQ_REGION || a >= SQ_REGION + REGION_SIZE) return -1;
+    for (unsigned q = 0; q < NUM_QUEUES; q++)
+      if (sq[q].size && a >= sq[q].base && a < sq[q].base + 64ull * sq[q].size) return q;
+    return -2;
+  }
+  int cq_of_addr(uint64_t a) const {
+    if (a < CQ_REGION || a >= CQ_REGION + REGION_SIZE) return -1;
+    for (unsigned q = 0; q < NUM_QUEUES; q++)
+      if (cq[q].size && a >= cq[q].base && a < cq[q].base + 16ull * cq[q].size) return q;
+    return -2;
+  }
+  static unsigned dist(unsigned from, unsigned to, unsigned size) { return (to + size - from) % size; }
+
+  void on_host_ar(const HostRead& r) {
+    progress++;
+    int q = sq_of_addr(r.addr);
+    if (q >= 0) {
+      HostSq& s = sq[q];
+      TB_CHECK((r.addr & 63) == 0 && (r.len & 1), "SQE read of SQ %d not whole entries: %" PRIx64 " len %u", q, r.addr,
+               r.len);
+      unsigned idx = (r.addr - s.base) / 64, n = (r.len + 1) / 2;
+      unsigned avail = dist(s.arrived_head, s.rung_tail, s.size);
+      for (unsigned i = 0; i < n; i++) {
+        unsigned e = (idx + i) % s.size;
+        TB_CHECK(dist(s.arrived_head, e, s.size) < avail, "SQ %d entry %u read beyond the rung tail %u", q, e,
+                 s.rung_tail);
+      }
+      s.last_sqe_ar = now;
+      if (s.db_waiting) {
+        s.db_latency.push_back(now - s.db_cycle);
+        s.db_waiting = false;
+      }
+      return;
+    }
+    TB_CHECK(q == -1, "host read %" PRIx64 " in the SQ region outside every SQ", r.addr);
+    if (r.addr >= LIST_REGION && r.addr < LIST_REGION + REGION_SIZE) {
+      TB_CHECK(page_owner_.count(r.addr & ~4095ull), "PRP list read %" PRIx64 " of no outstanding command", r.addr);
+      return;
+    }
+    if (r.addr >= DATA_REGION && r.addr < DATA_REGION + REGION_SIZE) {
+      auto it = page_owner_.find(r.addr & ~4095ull);
+      TB_CHECK(it != page_owner_.end() && !it->second->c2h, "host data read %" PRIx64 " of no outstanding write",
+               r.addr);
+      return;
+    }
+    fail("host read %" PRIx64 " outside every region", r.addr);
+  }
+
+  void on_host_rdone(const HostRead& r) {
+    progress++;
+    int q = sq_of_addr(r.addr);
+    if (q < 0) return;
+    HostSq& s = sq[q];
+    unsigned idx = (r.addr - s.base) / 64, n = (r.len + 1) / 2;
+    for (unsigned i = 0; i < n; i++) s.arrived[(idx + i) % s.size] = true;
+    while (s.arrived[s.arrived_head]) {
+      s.arrived[s.arrived_head] = false;
+      s.arrived_head = (s.arrived_head + 1) % s.size;
+      s.fetched++;
+    }
+  }
+
+  void on_bar_write(const RegOp& op) {
+    uint32_t a = op.addr;
+    if (a >= 0x1000 && a < 0x1000 + 8 * NUM_QUEUES) {
+      unsigned q = (a - 0x1000) / 8;
+      if (a & 4) {
+        HostCq& h = cq[q];
+        if (h.exists && op.data < h.size && dist(h.head_seen, op.data, h.size) <= dist(h.head_seen, h.ctl_tail, h.size))
+          h.head_seen = op.data;
+      } else {
+        HostSq& s = sq[q];
+        if (s.exists && op.data < s.size) {
+          if (op.data != s.rung_tail && !s.db_waiting) {
+            s.db_cycle = now;
+            s.db_waiting = true;
+          }
+          s.rung_tail = op.data;
+        }
+      }
+    } else if (a >= 0x2000 && a < 0x2000 + 16 * NUM_QUEUES && (a & 15) == 12) {
+      msix_masked[(a - 0x2000) / 16] = op.data & 1;
+    }
+  }
+
+  void on_be_desc(const BeDesc& d) {
+    progress++;
+    // Find the command by namespace and block range, since a tag can be
+    // reused before the CQE of its previous command is seen on the bus
+    CmdP c;
+    for (unsigned q = 1; q < NUM_QUEUES && !c; q++)
+      for (auto& [cid, x] : sq[q].out) {
+        unsigned opc = x->opcode();
+        if ((opc == 0x00) != (d.op == BE_FLUSH)) continue;
+        // Flushes of one namespace cannot be told apart, so any will do
+        if (opc == 0x00) {
+          if (d.op == BE_FLUSH && (x->dw[1] - 1 == d.ns || x->dw[1] == 0xffffffffu)) {
+            c = x;
+            break;
+          }
+          continue;
+        }
+        if (x->dw[1] - 1 == d.ns && d.lba >= x->slba() && d.lba <= x->slba() + x->nlb()) {
+          c = x;
+          break;
+        }
+      }
+    if (!c) {
+      fail("back-end descriptor op %u tag %u ns %u lba %" PRIu64 " matches no outstanding command", d.op, d.tag,
+           d.ns + 1, d.lba);
+      return;
+    }
+    tag_cmd_[d.tag] = c;
+    unsigned opc = c->opcode();
+    unsigned want_op = opc == 0x02   ? BE_READ
+                       : opc == 0x01 ? BE_WRITE
+                       : opc == 0x00 ? BE_FLUSH
+                       : opc == 0x08 ? BE_WZ
+                                     : BE_DSM;
+    TB_CHECK(d.op == want_op, "descriptor op %u for opcode %02x", d.op, opc);
+    if (d.op == BE_READ || d.op == BE_WRITE) {
+      unsigned bs = ns[d.ns].bs(), per = 4096 / bs;
+      uint64_t lba = c->slba() + (uint64_t)d.chunk * per;
+      unsigned left = c->nlb() + 1 - d.chunk * per;
+      unsigned nlb = std::min(per, left) - 1;
+      TB_CHECK(d.lba == lba && d.nlb == nlb, "chunk %u of CID %u: lba %" PRIu64 " nlb %u, expected %" PRIu64 " nlb %u",
+               d.chunk, c->cid, d.lba, d.nlb, lba, nlb);
+      TB_CHECK(d.fua == ((c->dw[12] >> 30) & 1), "descriptor FUA %u", d.fua);
+    } else if (d.op == BE_WZ) {
+      TB_CHECK(d.lba == c->slba() && d.nlb == c->nlb(), "write zeroes descriptor lba %" PRIu64 " nlb %u", d.lba, d.nlb);
+    }
+  }
+
+  void on_host_write(const HostWrite& w) {
+    progress++;
+    uint64_t start = w.addr & ~31ull;
+    // Byte list of the burst
+    std::vector<std::pair<uint64_t, uint8_t>> bytes;
+    for (size_t b = 0; b < w.data.size(); b++)
+      for (int i = 0; i < 32; i++)
+        if ((w.strb[b] >> i) & 1) bytes.push_back({start + 32 * b + i, w.data[b][i]});
+    if (bytes.empty()) return;
+    uint64_t a0 = bytes.front().first;
+
+    bool quiet = w.aw_cycle >= quiet_from;
+    if (a0 >= MSIX_BASE && a0 < MSIX_BASE + 4 * NUM_QUEUES) {
+      TB_CHECK(!quiet, "MSI-X write issued after the reset started");
+      unsigned v = (a0 - MSIX_BASE) / 4;
+      TB_CHECK(bytes.size() == 4 && (a0 & 3) == 0, "MSI-X write of %zu bytes", bytes.size());
+      uint32_t data = host.mem.rd32(a0);
+      TB_CHECK(data == 0x1000 + v, "MSI-X vector %u data %x", v, data);
+      TB_CHECK(!msix_masked[v], "MSI-X message for masked vector %u", v);
+      TB_CHECK(top->msix_en_i && !top->msix_fmask_i, "MSI-X message while MSI-X is disabled or masked");
+      TB_CHECK(msix_pending_cqe[v] > 0 || msix_held[v], "MSI-X message for vector %u with no CQE before it", v);
+      if (msix_pending_cqe[v])
+        msix_pending_cqe[v]--;
+      else
+        msix_held[v] = false;
+      msix_count[v]++;
+      return;
+    }
+    int q = cq_of_addr(a0);
+    if (q >= 0) {
+      TB_CHECK(!quiet, "CQE written after the reset started");
+      TB_CHECK(bytes.size() % 16 == 0 && (a0 & 15) == 0, "CQ %d write of %zu bytes at %" PRIx64, q, bytes.size(), a0);
+      for (size_t e = 0; e + 16 <= bytes.size(); e += 16) on_cqe(q, bytes[e].first, w.aw_cycle);
+      return;
+    }
+    TB_CHECK(q == -1, "host write %" PRIx64 " in the CQ region outside every CQ", a0);
+    if (a0 >= DATA_REGION && a0 < DATA_REGION + REGION_SIZE) {
+      for (auto& [a, v] : bytes) {
+        auto it = page_owner_.find(a & ~4095ull);
+        if (it == page_owner_.end() || !it->second->c2h) {
+          fail("host data write %" PRIx64 " to no outstanding read", a);
+          return;
+        }
+        Cmd& c = *it->second;
+        size_t k = std::find(c.pages.begin(), c.pages.end(), a & ~4095ull) - c.pages.begin();
+        int64_t i = (int64_t)(k * 4096 + (a & 4095)) - c.offset;
+        if (i < 0 || (size_t)i >= c.len) {
+          fail("host data write %" PRIx64 " outside the transfer of CID %u", a, c.cid);
+          return;
+        }
+        if (c.exp_status == ST_OK && !c.any_status && (size_t)i < c.expect.size() && c.expect_known[i] &&
+            v != c.expect[i]) {
+          fail("CID %u byte %" PRId64 " written %02x, expected %02x", c.cid, i, v, c.expect[i]);
+          return;
+        }
+      }
+      return;
+    }
+    fail("host write %" PRIx64 " outside every region", a0);
+  }
+
+  void on_cqe(unsigned q, uint64_t a, uint64_t aw_cycle) {
+    HostCq& h = cq[q];
+    unsigned idx = (a - h.base) / 16;
+    uint32_t dw0 = host.mem.rd32(a), dw2 = host.mem.rd32(a + 8), dw3 = host.mem.rd32(a + 12);
+    cqe_count++;
+    TB_CHECK(h.exists, "CQE to CQ %u that does not exist", q);
+    TB_CHECK(idx == h.ctl_tail, "CQ %u written at entry %u, tail is %u", q, idx, h.ctl_tail);
+    TB_CHECK((h.ctl_tail + 1) % h.size != h.head_seen, "CQ %u written past the host head %u", q, h.head_seen);
+    TB_CHECK(((dw3 >> 16) & 1) == h.ctl_phase, "CQ %u entry %u phase %u", q, idx, (dw3 >> 16) & 1);
+    h.ctl_tail = (h.ctl_tail + 1) % h.size;
+    if (h.ctl_tail == 0) h.ctl_phase = !h.ctl_phase;
+    h.posted++;
+    // Messages held back by a mask collapse into one pending bit
+    if (h.ien) {
+      if (msix_masked[h.vector] || !top->msix_en_i || top->msix_fmask_i)
+        msix_held[h.vector] = true;
+      else
+        msix_pending_cqe[h.vector]++;
+    }
+
+    unsigned sqid = dw2 >> 16, sqhd = dw2 & 0xffff, cid = dw3 & 0xffff, status = dw3 >> 17;
+    if (sqid >= NUM_QUEUES || !sq[sqid].out.count(cid)) {
+      fail("CQE on CQ %u for SQ %u CID %u that is not outstanding", q, sqid, cid);
+      return;
+    }
+    HostSq& s = sq[sqid];
+    CmdP c = s.out[cid];
+    TB_CHECK(s.cqid == q, "CQE for SQ %u on CQ %u, bound to CQ %u", sqid, q, s.cqid);
+    TB_CHECK(dist(s.last_sqhd, sqhd, s.size) <= dist(s.last_sqhd, s.arrived_head, s.size),
+             "SQ %u SQHD %u passes the fetched head %u", sqid, sqhd, s.arrived_head);
+    s.last_sqhd = sqhd;
+    s.head = sqhd;
+    c->status = status & 0x7ff;
+    c->dw0 = dw0;
+    c->sqhd = sqhd;
+    c->completed = now;
+    c->done = true;
+    if (!c->any_status)
+      TB_CHECK(c->status == c->exp_status, "SQ %u CID %u opcode %02x status %03x, expected %03x", sqid, cid,
+               c->opcode(), c->status, c->exp_status);
+    if (c->check_dw0) TB_CHECK(dw0 == c->exp_dw0, "SQ %u CID %u DW0 %08x, expected %08x", sqid, cid, dw0, c->exp_dw0);
+
+    // Data must be in place before the CQE, since writes post in order
+    if (c->status == ST_OK && c->c2h && !c->expect.empty()) {
+      for (size_t i = 0; i < c->len; i++) {
+        if (!c->expect_known[i]) continue;
+        uint8_t got = host.mem.get(c->host_addr(i));
+        if (got != c->expect[i]) {
+          fail("SQ %u CID %u data byte %zu is %02x at its CQE, expected %02x", sqid, cid, i, got, c->expect[i]);
+          break;
+        }
+      }
+    }
+    if (c->status == ST_OK && c->opcode() == 0x01 && sqid != 0) {
+      unsigned n = c->dw[1] - 1, bs = ns[n].bs();
+      for (size_t i = 0; i < c->len; i++) {
+        uint8_t got = be.block(n, c->slba() + i / bs)[i % bs];
+        if (got != c->wdata[i]) {
+          fail("SQ %u CID %u flash byte %zu is %02x at its CQE, expected %02x", sqid, cid, i, got, c->wdata[i]);
+          break;
+        }
+      }
+    }
+    for (auto it = tag_cmd_.begin(); it != tag_cmd_.end();) {
+      if (it->second == c) {
+        auto r = rsp_cycle_.find(it->first);
+        if (r != rsp_cycle_.end() && (c->opcode() == 0x01 || c->opcode() == 0x00 || c->opcode() == 0x08))
+          cpl_latency.push_back(aw_cycle - r->second);
+        it = tag_cmd_.erase(it);
+      } else {
+        ++it;
+      }
+    }
+    if (sqid == 0)
+      ref.retire_admin(*c);
+    else
+      ref.retire_io(*c);
+    for (uint64_t p : c->pages) {
+      page_owner_.erase(p);
+      free_page(p);
+    }
+    for (uint64_t p : c->list_pages) {
+      page_owner_.erase(p);
+      free_page(p);
+    }
+    s.out.erase(cid);
+    s.completed++;
+    cmds_done++;
+    progress++;
+    if (c->on_done) c->on_done(*c);
+  }
+
+  // End of test: nothing lost, every peer answered
+  Task<> drain(uint64_t limit = 400000) {
+    uint64_t t0 = now;
+    co_await until([this, t0, limit] { return !outstanding() || now - t0 > limit; });
+    if (outstanding()) {
+      for (unsigned q = 0; q < NUM_QUEUES; q++)
+        for (auto& [cid, c] : sq[q].out) {
+          fail("SQ %u CID %u opcode %02x never completed", q, cid, c->opcode());
+          break;
+        }
+    }
+    co_await until([this, t0, limit] { return (host.idle() && be.idle() && buf.idle()) || now - t0 > limit; });
+    TB_CHECK(host.idle(), "host responses left unconsumed: %zu reads, %zu writes", host.reads_outstanding(),
+             host.writes_outstanding());
+    TB_CHECK(be.idle(), "back end has %zu descriptors unanswered", be.outstanding());
+    TB_CHECK(buf.idle(), "buffer transactions left open");
+    if (strict_msix) {
+      co_await cycles(200);
+      for (unsigned v = 0; v < NUM_QUEUES; v++)
+        TB_CHECK(msix_pending_cqe[v] == 0 && (!msix_held[v] || msix_masked[v]),
+                 "vector %u has a CQE with no MSI-X after it", v);
+    }
+  }
+
+  static double mean(const std::vector<uint64_t>& v) {
+    if (v.empty()) return 0;
+    double s = 0;
+    for (auto x : v) s += x;
+    return s / v.size();
+  }
+  static uint64_t max_of(const std::vector<uint64_t>& v) {
+    return v.empty() ? 0 : *std::max_element(v.begin(), v.end());
+  }
+
+ private:
+  const VerilatedVar* unit_en_ = nullptr;
+  uint64_t last_progress_ = 0, last_progress_cycle_ = 0;
+  int design_errors_ = 0;
+  uint64_t reset_end_ = 0;
+  std::set<uint64_t> used_pages_;
+  std::map<uint64_t, CmdP> page_owner_;
+  std::map<unsigned, CmdP> tag_cmd_;
+  std::map<unsigned, uint64_t> rsp_cycle_;
+  unsigned abort_free_ = 0xf;
+};
+
+}  // namespace tb

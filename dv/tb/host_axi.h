@@ -1,0 +1,272 @@
+// PCIe controller model on the host AXI4 master
+#pragma once
+
+#include <deque>
+#include <functional>
+#include <map>
+
+#include "Vtn_top.h"
+#include "core.h"
+#include "mem.h"
+
+namespace tb {
+
+enum class HResp { OK, POISON, UR, CA };
+
+struct HostRead {
+  unsigned id;
+  uint64_t addr;
+  unsigned len;
+  uint64_t due;
+  unsigned beat = 0;
+  HResp resp = HResp::OK;
+  uint64_t issued = 0;
+};
+
+struct HostWrite {
+  uint64_t addr;
+  unsigned len;
+  std::vector<Beat> data;
+  std::vector<uint32_t> strb;
+  uint64_t aw_cycle = 0;
+  uint64_t cycle = 0;
+};
+
+// Payload held while valid and not ready
+template <typename T>
+struct HoldCheck {
+  const char* name;
+  bool pending = false;
+  T last{};
+  void step(bool valid, bool ready, const T& payload) {
+    if (pending) {
+      if (!valid)
+        fail("%s: valid dropped before ready", name);
+      else if (!(payload == last))
+        fail("%s: payload changed while waiting for ready", name);
+    }
+    pending = valid && !ready;
+    last = payload;
+  }
+  void reset() { pending = false; }
+};
+
+class HostAxi {
+ public:
+  Vtn_top* top;
+  SparseMem mem;
+  unsigned lat_min = 200, lat_max = 1000;
+  unsigned wlat_min = 20, wlat_max = 120;
+  double bp = 0.0;  // chance a ready or valid is held back in a cycle
+  std::function<HResp(uint64_t addr)> inject;
+  std::function<bool(uint64_t addr)> hold_read;  // hold back matching responses
+  std::function<void(const HostRead&)> on_ar;
+  std::function<void(const HostRead&)> on_rdone;
+  std::function<void(const HostWrite&)> on_write;
+  unsigned bresp_err_next = 0;
+
+  // Figures
+  uint64_t r_beats = 0, r_payload_beats = 0, w_beats = 0, w_payload_beats = 0;
+  std::function<bool(uint64_t addr)> is_data_addr;
+
+  explicit HostAxi(Vtn_top* t) : top(t) {}
+
+  size_t reads_outstanding() const {
+    size_t n = 0;
+    for (auto& q : rq_) n += q.second.size();
+    return n;
+  }
+  size_t writes_outstanding() const { return awq_.size() + bq_.size(); }
+  bool idle() const { return reads_outstanding() == 0 && writes_outstanding() == 0 && !r_valid_; }
+
+  void reset() {
+    rq_.clear();
+    awq_.clear();
+    bq_.clear();
+    r_valid_ = false;
+    b_valid_ = false;
+    ar_hold_.reset();
+    aw_hold_.reset();
+    w_hold_.reset();
+    ready_ar_ = ready_aw_ = ready_w_ = false;
+  }
+
+  // Sample the edge about to happen
+  void pre_edge(uint64_t now) {
+    Vtn_top* t = top;
+
+    // Channel hold rules
+    ar_hold_.step(t->m_host_arvalid_o, ready_ar_,
+                  std::make_tuple((uint64_t)t->m_host_arid_o, (uint64_t)t->m_host_araddr_o, (uint64_t)t->m_host_arlen_o,
+                                  (uint64_t)t->m_host_arsize_o, (uint64_t)t->m_host_arburst_o));
+    aw_hold_.step(t->m_host_awvalid_o, ready_aw_,
+                  std::make_tuple((uint64_t)t->m_host_awid_o, (uint64_t)t->m_host_awaddr_o, (uint64_t)t->m_host_awlen_o,
+                                  (uint64_t)t->m_host_awsize_o, (uint64_t)t->m_host_awburst_o));
+    Beat wd = beat_of(t->m_host_wdata_o);
+    w_hold_.step(t->m_host_wvalid_o, ready_w_,
+                 std::make_tuple(wd, (uint64_t)t->m_host_wstrb_o, (uint64_t)t->m_host_wlast_o));
+
+    // AR
+    if (t->m_host_arvalid_o && ready_ar_) {
+      HostRead r;
+      r.id = t->m_host_arid_o;
+      r.addr = t->m_host_araddr_o;
+      r.len = t->m_host_arlen_o;
+      r.issued = now;
+      r.due = now + urand(lat_min, lat_max);
+      uint64_t start = r.addr & ~31ull;
+      uint64_t end = start + 32ull * (r.len + 1) - 1;
+      TB_CHECK(r.len <= 15, "host AR len %u above 16 beats at %llx", r.len, (unsigned long long)r.addr);
+      TB_CHECK(t->m_host_arsize_o == 5, "host AR size %u", t->m_host_arsize_o);
+      TB_CHECK(t->m_host_arburst_o == 1, "host AR burst %u", t->m_host_arburst_o);
+      TB_CHECK((start >> 12) == (end >> 12), "host AR crosses 4 KiB at %llx len %u", (unsigned long long)r.addr, r.len);
+      TB_CHECK(r.id < 64, "host ARID %u", r.id);
+      r.resp = inject ? inject(r.addr) : HResp::OK;
+      auto& q = rq_[r.id];
+      if (!q.empty() && q.back().due > r.due) r.due = q.back().due;
+      q.push_back(r);
+      if (on_ar) on_ar(q.back());
+    }
+
+    // R
+    if (r_valid_ && t->m_host_rready_o) {
+      auto& q = rq_[r_id_];
+      HostRead& r = q.front();
+      r_beats++;
+      if (r_payload_) r_payload_beats++;
+      r.beat++;
+      if (r.beat > r.len) {
+        HostRead done = r;
+        q.pop_front();
+        if (q.empty()) rq_.erase(r_id_);
+        if (on_rdone) on_rdone(done);
+      }
+      r_valid_ = false;
+    }
+
+    // AW
+    if (t->m_host_awvalid_o && ready_aw_) {
+      HostWrite w;
+      w.addr = t->m_host_awaddr_o;
+      w.len = t->m_host_awlen_o;
+      w.aw_cycle = now;
+      uint64_t start = w.addr & ~31ull;
+      uint64_t end = start + 32ull * (w.len + 1) - 1;
+      TB_CHECK(w.len <= 7, "host AW len %u above 8 beats", w.len);
+      TB_CHECK(t->m_host_awsize_o == 5, "host AW size %u", t->m_host_awsize_o);
+      TB_CHECK(t->m_host_awburst_o == 1, "host AW burst %u", t->m_host_awburst_o);
+      TB_CHECK(t->m_host_awid_o == 0, "host AWID %u is not 0", t->m_host_awid_o);
+      TB_CHECK((start >> 12) == (end >> 12), "host AW crosses 4 KiB at %llx len %u", (unsigned long long)w.addr, w.len);
+      awq_.push_back(w);
+    }
+
+    // W, only for a burst whose AW is already issued
+    if (t->m_host_wvalid_o && ready_w_) {
+      if (awq_.empty()) {
+        fail("host W beat with no AW issued");
+      } else {
+        HostWrite& w = awq_.front();
+        w.data.push_back(wd);
+        w.strb.push_back(t->m_host_wstrb_o);
+        w_beats++;
+        bool last = w.data.size() == w.len + 1;
+        TB_CHECK(t->m_host_wlast_o == last, "host WLAST %d on beat %zu of %u", t->m_host_wlast_o, w.data.size(),
+                 w.len + 1);
+        if (last) finish_write(now);
+      }
+    } else if (t->m_host_wvalid_o && awq_.empty()) {
+      fail("host WVALID with no AW issued");
+    }
+
+    // B
+    if (b_valid_ && t->m_host_bready_o) {
+      b_valid_ = false;
+      bq_.pop_front();
+    }
+  }
+
+  // Drive the inputs for the next cycle
+  void post_edge(uint64_t now) {
+    Vtn_top* t = top;
+    ready_ar_ = !chance(bp);
+    ready_aw_ = !chance(bp);
+    ready_w_ = !chance(bp);
+    t->m_host_arready_i = ready_ar_;
+    t->m_host_awready_i = ready_aw_;
+    t->m_host_wready_i = ready_w_;
+
+    if (!r_valid_ && !chance(bp)) pick_beat(now);
+    t->m_host_rvalid_i = r_valid_;
+    if (r_valid_) {
+      beat_to(t->m_host_rdata_i, r_beat_);
+      t->m_host_rid_i = r_id_;
+      t->m_host_rlast_i = r_last_;
+      t->m_host_rresp_i = r_resp_;
+      t->m_host_ruser_i = r_user_;
+    }
+
+    if (!b_valid_ && !bq_.empty() && bq_.front().first <= now && !chance(bp)) b_valid_ = true;
+    t->m_host_bvalid_i = b_valid_;
+    t->m_host_bid_i = 0;
+    t->m_host_bresp_i = b_valid_ ? bq_.front().second : 0;
+  }
+
+ private:
+  void pick_beat(uint64_t now) {
+    std::vector<unsigned> ready;
+    for (auto& [id, q] : rq_)
+      if (!q.empty() && q.front().due <= now && !(hold_read && hold_read(q.front().addr))) ready.push_back(id);
+    if (ready.empty()) return;
+    unsigned id = ready[urand(0, ready.size() - 1)];
+    HostRead& r = rq_[id].front();
+    uint64_t a = (r.addr & ~31ull) + 32ull * r.beat;
+    mem.read(a, r_beat_.data(), 32);
+    r_id_ = id;
+    r_last_ = r.beat == r.len;
+    r_resp_ = r.resp == HResp::CA ? 2 : r.resp == HResp::UR ? 3 : 0;
+    r_user_ = r.resp == HResp::POISON;
+    r_payload_ = is_data_addr && is_data_addr(r.addr);
+    r_valid_ = true;
+  }
+
+  void finish_write(uint64_t now) {
+    HostWrite w = awq_.front();
+    awq_.pop_front();
+    w.cycle = now;
+    unsigned nbytes = 0;
+    uint64_t start = w.addr & ~31ull;
+    for (size_t b = 0; b < w.data.size(); b++) {
+      for (int i = 0; i < 32; i++) {
+        if (!((w.strb[b] >> i) & 1)) continue;
+        uint64_t a = start + 32 * b + i;
+        TB_CHECK(a >= w.addr, "host W strobe below AWADDR %llx", (unsigned long long)w.addr);
+        mem.set(a, w.data[b][i]);
+        nbytes++;
+      }
+    }
+    TB_CHECK(nbytes <= 256, "host write of %u bytes", nbytes);
+    if (is_data_addr && is_data_addr(w.addr)) w_payload_beats += w.data.size();
+    uint8_t resp = 0;
+    if (bresp_err_next) {
+      bresp_err_next--;
+      resp = 2;
+    }
+    uint64_t due = now + urand(wlat_min, wlat_max);
+    if (!bq_.empty() && bq_.back().first > due) due = bq_.back().first;
+    bq_.push_back({due, resp});
+    if (on_write) on_write(w);
+  }
+
+  std::map<unsigned, std::deque<HostRead>> rq_;
+  std::deque<HostWrite> awq_;
+  std::deque<std::pair<uint64_t, uint8_t>> bq_;
+  bool ready_ar_ = false, ready_aw_ = false, ready_w_ = false;
+  bool r_valid_ = false, r_last_ = false, r_user_ = false, r_payload_ = false;
+  unsigned r_id_ = 0, r_resp_ = 0;
+  Beat r_beat_{};
+  bool b_valid_ = false;
+  HoldCheck<std::tuple<uint64_t, uint64_t, uint64_t, uint64_t, uint64_t>> ar_hold_{"host AR"}, aw_hold_{"host AW"};
+  HoldCheck<std::tuple<Beat, uint64_t, uint64_t>> w_hold_{"host W"};
+};
+
+}  // namespace tb

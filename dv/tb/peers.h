@@ -1,0 +1,618 @@
+// Buffer memory, back end, register bus masters and power controller
+#pragma once
+
+#include <deque>
+#include <map>
+#include <set>
+
+#include "host_axi.h"
+
+namespace tb {
+
+// Buffer AXI4 slave
+class BufAxi {
+ public:
+  Vtn_top* top;
+  SparseMem mem;
+  unsigned lat_min = 2, lat_max = 40;
+  double bp = 0.0;
+  std::function<bool(uint64_t addr)> inject_err;
+  uint64_t reads = 0, writes = 0;
+
+  explicit BufAxi(Vtn_top* t) : top(t) {}
+
+  bool idle() const { return rq_.empty() && awq_.empty() && bq_.empty() && wq_.empty() && !r_valid_ && !b_valid_; }
+
+  void reset() {
+    rq_.clear();
+    awq_.clear();
+    wq_.clear();
+    bq_.clear();
+    r_valid_ = b_valid_ = false;
+    ar_hold_.reset();
+    aw_hold_.reset();
+    w_hold_.reset();
+    ready_ar_ = ready_aw_ = ready_w_ = false;
+  }
+
+  void pre_edge(uint64_t now) {
+    Vtn_top* t = top;
+    ar_hold_.step(t->m_buf_arvalid_o, ready_ar_,
+                  std::make_tuple((uint64_t)t->m_buf_arid_o, (uint64_t)t->m_buf_araddr_o, (uint64_t)t->m_buf_arlen_o));
+    aw_hold_.step(t->m_buf_awvalid_o, ready_aw_,
+                  std::make_tuple((uint64_t)t->m_buf_awid_o, (uint64_t)t->m_buf_awaddr_o, (uint64_t)t->m_buf_awlen_o));
+    Beat wd = beat_of(t->m_buf_wdata_o);
+    w_hold_.step(t->m_buf_wvalid_o, ready_w_,
+                 std::make_tuple(wd, (uint64_t)t->m_buf_wstrb_o, (uint64_t)t->m_buf_wlast_o));
+
+    if (t->m_buf_arvalid_o && ready_ar_) {
+      Burst b{(unsigned)t->m_buf_arid_o, t->m_buf_araddr_o, (unsigned)t->m_buf_arlen_o, now + urand(lat_min, lat_max)};
+      check_burst("AR", b, t->m_buf_arsize_o, t->m_buf_arburst_o);
+      b.err = inject_err && inject_err(b.addr);
+      auto& q = rq_[b.id];
+      if (!q.empty() && q.back().due > b.due) b.due = q.back().due;
+      q.push_back(b);
+      reads++;
+    }
+    if (r_valid_ && t->m_buf_rready_o) {
+      auto& q = rq_[r_id_];
+      if (++q.front().beat > q.front().len) {
+        q.pop_front();
+        if (q.empty()) rq_.erase(r_id_);
+      }
+      r_valid_ = false;
+    }
+    if (t->m_buf_awvalid_o && ready_aw_) {
+      Burst b{(unsigned)t->m_buf_awid_o, t->m_buf_awaddr_o, (unsigned)t->m_buf_awlen_o, 0};
+      check_burst("AW", b, t->m_buf_awsize_o, t->m_buf_awburst_o);
+      b.err = inject_err && inject_err(b.addr);
+      awq_.push_back(b);
+      writes++;
+    }
+    if (t->m_buf_wvalid_o && ready_w_) wq_.push_back({wd, (uint32_t)t->m_buf_wstrb_o, (bool)t->m_buf_wlast_o});
+    while (!awq_.empty() && !wq_.empty()) {
+      Burst& b = awq_.front();
+      WBeat w = wq_.front();
+      wq_.pop_front();
+      uint64_t a = b.addr + 32ull * b.beat;
+      for (int i = 0; i < 32; i++)
+        if ((w.strb >> i) & 1) mem.set(a + i, w.data[i]);
+      bool last = b.beat == b.len;
+      TB_CHECK(w.last == last, "buffer WLAST %d on beat %u of %u", w.last, b.beat + 1, b.len + 1);
+      b.beat++;
+      if (last) {
+        b.due = now + urand(lat_min, lat_max);
+        auto& q = bq_[b.id];
+        if (!q.empty() && q.back().due > b.due) b.due = q.back().due;
+        q.push_back(b);
+        awq_.pop_front();
+      }
+    }
+    if (b_valid_ && t->m_buf_bready_o) {
+      auto& q = bq_[b_id_];
+      q.pop_front();
+      if (q.empty()) bq_.erase(b_id_);
+      b_valid_ = false;
+    }
+  }
+
+  void post_edge(uint64_t now) {
+    Vtn_top* t = top;
+    ready_ar_ = !chance(bp);
+    ready_aw_ = !chance(bp);
+    ready_w_ = !chance(bp);
+    t->m_buf_arready_i = ready_ar_;
+    t->m_buf_awready_i = ready_aw_;
+    t->m_buf_wready_i = ready_w_;
+
+    if (!r_valid_ && !chance(bp)) {
+      auto id = pick(rq_, now);
+      if (id >= 0) {
+        Burst& b = rq_[id].front();
+        mem.read(b.addr + 32ull * b.beat, r_beat_.data(), 32);
+        r_id_ = id;
+        r_last_ = b.beat == b.len;
+        r_resp_ = b.err ? 2 : 0;
+        r_valid_ = true;
+      }
+    }
+    t->m_buf_rvalid_i = r_valid_;
+    if (r_valid_) {
+      beat_to(t->m_buf_rdata_i, r_beat_);
+      t->m_buf_rid_i = r_id_;
+      t->m_buf_rlast_i = r_last_;
+      t->m_buf_rresp_i = r_resp_;
+    }
+
+    if (!b_valid_ && !chance(bp)) {
+      auto id = pick(bq_, now);
+      if (id >= 0) {
+        b_id_ = id;
+        b_resp_ = bq_[id].front().err ? 2 : 0;
+        b_valid_ = true;
+      }
+    }
+    t->m_buf_bvalid_i = b_valid_;
+    t->m_buf_bid_i = b_id_;
+    t->m_buf_bresp_i = b_valid_ ? b_resp_ : 0;
+  }
+
+ private:
+  struct Burst {
+    unsigned id;
+    uint64_t addr;
+    unsigned len;
+    uint64_t due;
+    unsigned beat = 0;
+    bool err = false;
+  };
+  struct WBeat {
+    Beat data;
+    uint32_t strb;
+    bool last;
+  };
+
+  void check_burst(const char* ch, const Burst& b, unsigned size, unsigned burst) {
+    TB_CHECK((b.addr & 31) == 0, "buffer %s address %llx not 32-byte aligned", ch, (unsigned long long)b.addr);
+    TB_CHECK(b.len <= 15, "buffer %s len %u", ch, b.len);
+    TB_CHECK(size == 5 && burst == 1, "buffer %s size %u burst %u", ch, size, burst);
+    TB_CHECK((b.addr >> 12) == ((b.addr + 32ull * (b.len + 1) - 1) >> 12), "buffer %s crosses a slot at %llx", ch,
+             (unsigned long long)b.addr);
+  }
+
+  static int pick(std::map<unsigned, std::deque<Burst>>& m, uint64_t now) {
+    std::vector<unsigned> ready;
+    for (auto& [id, q] : m)
+      if (!q.empty() && q.front().due <= now) ready.push_back(id);
+    if (ready.empty()) return -1;
+    return ready[urand(0, ready.size() - 1)];
+  }
+
+  std::map<unsigned, std::deque<Burst>> rq_, bq_;
+  std::deque<Burst> awq_;
+  std::deque<WBeat> wq_;
+  bool ready_ar_ = false, ready_aw_ = false, ready_w_ = false;
+  bool r_valid_ = false, r_last_ = false, b_valid_ = false;
+  unsigned r_id_ = 0, r_resp_ = 0, b_id_ = 0, b_resp_ = 0;
+  Beat r_beat_{};
+  HoldCheck<std::tuple<uint64_t, uint64_t, uint64_t>> ar_hold_{"buffer AR"}, aw_hold_{"buffer AW"};
+  HoldCheck<std::tuple<Beat, uint64_t, uint64_t>> w_hold_{"buffer W"};
+};
+
+// Namespace settings shared by the firmware model, back end and reference
+struct NsCfg {
+  bool active = false;
+  bool blk4k = false;
+  uint64_t size = 0;
+  unsigned bs() const { return blk4k ? 4096 : 512; }
+};
+
+enum BeOp { BE_READ = 0, BE_WRITE = 1, BE_FLUSH = 2, BE_WZ = 3, BE_DSM = 4 };
+
+struct BeDesc {
+  unsigned tag, chunk, slot, op;
+  bool all_ns;
+  unsigned ns;
+  uint64_t lba;
+  unsigned nlb;
+  bool fua;
+  uint64_t accepted = 0, due = 0;
+  bool cancelled = false;
+  bool operator==(const BeDesc& o) const {
+    return tag == o.tag && chunk == o.chunk && slot == o.slot && op == o.op && all_ns == o.all_ns && ns == o.ns &&
+           lba == o.lba && nlb == o.nlb && fua == o.fua;
+  }
+};
+
+// Back end with a flash image per namespace
+class Backend {
+ public:
+  Vtn_top* top;
+  BufAxi* buf;
+  NsCfg* ns;
+  uint64_t slot_base = 0;
+  unsigned slot_count = 128;
+  unsigned lat_min = 20, lat_max = 300;
+  double bp = 0.0;
+  bool hold_rsp = false;  // hold every response back, used to load the design
+  std::set<std::pair<unsigned, uint64_t>> media_err;
+  std::function<void(const BeDesc&)> on_desc;
+  std::function<void(const BeDesc&, unsigned status)> on_rsp;
+  std::function<void(bool all, unsigned tag)> on_cancel;
+  uint64_t descs = 0, rsps = 0, cancels = 0;
+
+  Backend(Vtn_top* t, BufAxi* b, NsCfg* n) : top(t), buf(b), ns(n) {}
+
+  size_t outstanding() const { return pend_.size() + (rsp_valid_ ? 1 : 0); }
+  bool idle() const { return outstanding() == 0; }
+
+  std::vector<uint8_t>& block(unsigned n, uint64_t lba) {
+    auto key = std::make_pair(n, lba);
+    auto it = flash_.find(key);
+    if (it == flash_.end()) {
+      std::vector<uint8_t> v(ns[n].bs());
+      for (unsigned i = 0; i < v.size(); i++) v[i] = flash_fill(n, lba, i);
+      it = flash_.emplace(key, v).first;
+    }
+    return it->second;
+  }
+
+  void reset() {
+    pend_.clear();
+    rsp_valid_ = false;
+    desc_hold_.reset();
+    cancel_hold_.reset();
+    busy_slots_.clear();
+    ready_desc_ = ready_cancel_ = false;
+  }
+
+  void pre_edge(uint64_t now) {
+    Vtn_top* t = top;
+    std::array<uint32_t, 4> raw{};
+    for (int i = 0; i < 4; i++) raw[i] = t->be_desc_o[i];
+    desc_hold_.step(t->be_desc_valid_o, ready_desc_, raw);
+    cancel_hold_.step(t->be_cancel_valid_o, ready_cancel_, (uint32_t)t->be_cancel_o);
+
+    if (t->be_desc_valid_o && ready_desc_) {
+      BeDesc d;
+      d.tag = bits(t->be_desc_o, 106, 10);
+      d.chunk = bits(t->be_desc_o, 97, 9);
+      d.slot = bits(t->be_desc_o, 90, 7);
+      d.op = bits(t->be_desc_o, 87, 3);
+      d.all_ns = bits(t->be_desc_o, 86, 1);
+      d.ns = bits(t->be_desc_o, 81, 5);
+      d.lba = bits(t->be_desc_o, 17, 64);
+      d.nlb = bits(t->be_desc_o, 1, 16);
+      d.fua = bits(t->be_desc_o, 0, 1);
+      d.accepted = now;
+      d.due = now + urand(lat_min, lat_max);
+      check(d);
+      pend_.push_back(d);
+      descs++;
+      if (on_desc) on_desc(d);
+    }
+    if (t->be_cancel_valid_o && ready_cancel_) {
+      bool all = (t->be_cancel_o >> 10) & 1;
+      unsigned tag = t->be_cancel_o & 1023;
+      for (auto& d : pend_)
+        if (all || d.tag == tag) {
+          d.cancelled = true;
+          d.due = std::min(d.due, now + urand(2, 30));
+        }
+      cancels++;
+      if (on_cancel) on_cancel(all, tag);
+    }
+    if (rsp_valid_ && t->be_rsp_ready_o) {
+      rsp_valid_ = false;
+      rsps++;
+      if (rsp_.op == BE_READ || rsp_.op == BE_WRITE || rsp_.op == BE_DSM) busy_slots_.erase(rsp_.slot);
+      if (on_rsp) on_rsp(rsp_, rsp_status_);
+    }
+  }
+
+  void post_edge(uint64_t now) {
+    Vtn_top* t = top;
+    ready_desc_ = !chance(bp);
+    ready_cancel_ = !chance(bp);
+    t->be_desc_ready_i = ready_desc_;
+    t->be_cancel_ready_i = ready_cancel_;
+
+    if (!rsp_valid_ && !hold_rsp && !chance(bp)) {
+      std::vector<size_t> ready;
+      for (size_t i = 0; i < pend_.size(); i++)
+        if (pend_[i].due <= now) ready.push_back(i);
+      if (!ready.empty()) {
+        size_t i = ready[urand(0, ready.size() - 1)];
+        rsp_ = pend_[i];
+        pend_.erase(pend_.begin() + i);
+        rsp_status_ = execute(rsp_);
+        rsp_valid_ = true;
+      }
+    }
+    t->be_rsp_valid_i = rsp_valid_;
+    if (rsp_valid_) {
+      t->be_rsp_i = (uint64_t)rsp_.tag << 31 | (uint64_t)rsp_.chunk << 22 | (uint64_t)rsp_.slot << 15 | rsp_status_;
+    }
+  }
+
+  static constexpr unsigned STATUS_MEDIA_ERR = 1u << 14 | 2u << 8 | 0x81;
+  static constexpr unsigned STATUS_ABORTED = 0x07;
+
+ private:
+  void check(const BeDesc& d) {
+    TB_CHECK(d.op <= BE_DSM, "back-end op %u", d.op);
+    bool data = d.op == BE_READ || d.op == BE_WRITE || d.op == BE_DSM;
+    if (data) {
+      TB_CHECK(d.slot < slot_count, "back-end slot %u beyond SLOT_COUNT %u", d.slot, slot_count);
+      TB_CHECK(!busy_slots_.count(d.slot), "back-end slot %u given twice", d.slot);
+      busy_slots_.insert(d.slot);
+    } else {
+      TB_CHECK(d.slot == 0, "back-end %s uses slot %u", d.op == BE_FLUSH ? "flush" : "write zeroes", d.slot);
+    }
+    if (d.op == BE_READ || d.op == BE_WRITE) {
+      TB_CHECK(ns[d.ns].active, "back-end descriptor for inactive namespace %u", d.ns + 1);
+      TB_CHECK((d.nlb + 1ull) * ns[d.ns].bs() <= 4096, "back-end chunk of %u blocks exceeds a slot", d.nlb + 1);
+      TB_CHECK(d.lba + d.nlb < ns[d.ns].size, "back-end chunk beyond namespace end");
+    }
+  }
+
+  // Carry out a descriptor when its response is raised
+  unsigned execute(const BeDesc& d) {
+    if (d.cancelled) return STATUS_ABORTED;
+    bool err = false;
+    if (d.op == BE_READ || d.op == BE_WRITE || d.op == BE_WZ) {
+      for (uint64_t l = d.lba; l <= d.lba + d.nlb; l++)
+        if (media_err.count({d.ns, l})) err = true;
+    }
+    uint64_t slot_addr = slot_base + 4096ull * d.slot;
+    unsigned bs = ns[d.ns].bs();
+    if (d.op == BE_READ) {
+      for (unsigned b = 0; b <= d.nlb; b++) buf->mem.write(slot_addr + b * bs, block(d.ns, d.lba + b).data(), bs);
+    } else if (d.op == BE_WRITE && !err) {
+      for (unsigned b = 0; b <= d.nlb; b++) buf->mem.read(slot_addr + b * bs, block(d.ns, d.lba + b).data(), bs);
+    } else if (d.op == BE_WZ && !err) {
+      for (unsigned b = 0; b <= d.nlb; b++) std::fill(block(d.ns, d.lba + b).begin(), block(d.ns, d.lba + b).end(), 0);
+    }
+    return err ? STATUS_MEDIA_ERR : 0;
+  }
+
+  std::map<std::pair<unsigned, uint64_t>, std::vector<uint8_t>> flash_;
+  std::deque<BeDesc> pend_;
+  std::set<unsigned> busy_slots_;
+  bool ready_desc_ = false, ready_cancel_ = false, rsp_valid_ = false;
+  BeDesc rsp_{};
+  unsigned rsp_status_ = 0;
+  HoldCheck<std::array<uint32_t, 4>> desc_hold_{"back-end descriptor"};
+  HoldCheck<uint32_t> cancel_hold_{"back-end cancel"};
+};
+
+// Register bus operation
+struct RegOp {
+  bool write = false;
+  uint32_t addr = 0, data = 0;
+  bool done = false, err = false;
+  uint32_t rdata = 0;
+  uint64_t accepted = 0, finished = 0;
+};
+using RegOpP = std::shared_ptr<RegOp>;
+
+// AXI4-Lite master for BAR0
+class AxilMaster {
+ public:
+  Vtn_top* top;
+  double bp = 0.0;
+  std::function<void(const RegOp&)> on_write_accept;
+
+  explicit AxilMaster(Vtn_top* t) : top(t) {}
+
+  RegOpP push(bool write, uint32_t addr, uint32_t data) {
+    auto op = std::make_shared<RegOp>();
+    op->write = write;
+    op->addr = addr;
+    op->data = data;
+    (write ? wq_ : rq_).push_back(op);
+    return op;
+  }
+  Task<uint32_t> read(uint32_t addr) {
+    auto op = push(false, addr, 0);
+    co_await until([op = op.get()] { return op->done; });
+    co_return op->rdata;
+  }
+  Task<> write(uint32_t addr, uint32_t data) {
+    auto op = push(true, addr, data);
+    co_await until([op = op.get()] { return op->done; });
+  }
+  // Posted write, for doorbells
+  RegOpP post(uint32_t addr, uint32_t data) { return push(true, addr, data); }
+  bool idle() const { return wq_.empty() && rq_.empty(); }
+  // Ops cut off by a hard reset finish with an error
+  void reset() {
+    for (auto& op : wq_) op->done = op->err = true;
+    for (auto& op : rq_) op->done = op->err = true;
+    wq_.clear();
+    rq_.clear();
+    aw_done_ = w_done_ = ar_done_ = false;
+    b_hold_.reset();
+    r_hold_.reset();
+  }
+
+  void pre_edge(uint64_t now) {
+    Vtn_top* t = top;
+    b_hold_.step(t->s_axil_bvalid_o, t->s_axil_bready_i, (uint32_t)t->s_axil_bresp_o);
+    r_hold_.step(t->s_axil_rvalid_o, t->s_axil_rready_i,
+                 std::make_pair((uint32_t)t->s_axil_rdata_o, (uint32_t)t->s_axil_rresp_o));
+    if (!wq_.empty()) {
+      auto op = wq_.front();
+      if (t->s_axil_awvalid_i && t->s_axil_awready_o) aw_done_ = true;
+      if (t->s_axil_wvalid_i && t->s_axil_wready_o) w_done_ = true;
+      if (aw_done_ && w_done_ && !op->accepted) {
+        op->accepted = now;
+        if (on_write_accept) on_write_accept(*op);
+      }
+      if (t->s_axil_bvalid_o && t->s_axil_bready_i) {
+        TB_CHECK(aw_done_ && w_done_, "BAR0 B before the write was taken");
+        TB_CHECK(t->s_axil_bresp_o == 0, "BAR0 write to %x answered %u", op->addr, t->s_axil_bresp_o);
+        op->done = true;
+        op->finished = now;
+        wq_.pop_front();
+        aw_done_ = w_done_ = false;
+      }
+    } else if (t->s_axil_bvalid_o) {
+      fail("BAR0 B with no write outstanding");
+    }
+    if (!rq_.empty()) {
+      auto op = rq_.front();
+      if (t->s_axil_arvalid_i && t->s_axil_arready_o) {
+        ar_done_ = true;
+        op->accepted = now;
+      }
+      if (t->s_axil_rvalid_o && t->s_axil_rready_i) {
+        TB_CHECK(ar_done_, "BAR0 R before the read was taken");
+        TB_CHECK(t->s_axil_rresp_o == 0, "BAR0 read of %x answered %u", op->addr, t->s_axil_rresp_o);
+        op->rdata = t->s_axil_rdata_o;
+        op->done = true;
+        op->finished = now;
+        rq_.pop_front();
+        ar_done_ = false;
+      }
+    } else if (t->s_axil_rvalid_o) {
+      fail("BAR0 R with no read outstanding");
+    }
+  }
+
+  void post_edge(uint64_t) {
+    Vtn_top* t = top;
+    bool w = !wq_.empty();
+    t->s_axil_awvalid_i = w && !aw_done_;
+    t->s_axil_wvalid_i = w && !w_done_;
+    if (w) {
+      t->s_axil_awaddr_i = wq_.front()->addr;
+      t->s_axil_wdata_i = wq_.front()->data;
+      t->s_axil_wstrb_i = 0xf;
+    }
+    t->s_axil_bready_i = !chance(bp);
+    bool r = !rq_.empty();
+    t->s_axil_arvalid_i = r && !ar_done_;
+    if (r) t->s_axil_araddr_i = rq_.front()->addr;
+    t->s_axil_rready_i = !chance(bp);
+  }
+
+ private:
+  std::deque<RegOpP> wq_, rq_;
+  bool aw_done_ = false, w_done_ = false, ar_done_ = false;
+  HoldCheck<uint32_t> b_hold_{"BAR0 B"};
+  HoldCheck<std::pair<uint32_t, uint32_t>> r_hold_{"BAR0 R"};
+};
+
+// APB4 master for firmware
+class ApbMaster {
+ public:
+  Vtn_top* top;
+  explicit ApbMaster(Vtn_top* t) : top(t) {}
+
+  RegOpP push(bool write, uint32_t addr, uint32_t data) {
+    auto op = std::make_shared<RegOp>();
+    op->write = write;
+    op->addr = addr;
+    op->data = data;
+    q_.push_back(op);
+    return op;
+  }
+  Task<uint32_t> read(uint32_t addr) {
+    auto op = push(false, addr, 0);
+    co_await until([op = op.get()] { return op->done; });
+    co_return op->rdata;
+  }
+  Task<> write(uint32_t addr, uint32_t data) {
+    auto op = push(true, addr, data);
+    co_await until([op = op.get()] { return op->done; });
+  }
+  bool idle() const { return q_.empty(); }
+  void reset() {
+    for (auto& op : q_) op->done = op->err = true;
+    q_.clear();
+    phase_ = 0;
+  }
+
+  void pre_edge(uint64_t now) {
+    Vtn_top* t = top;
+    if (phase_ == 2 && t->apb_pready_o) {
+      auto op = q_.front();
+      op->rdata = t->apb_prdata_o;
+      op->err = t->apb_pslverr_o;
+      op->done = true;
+      op->finished = now;
+      q_.pop_front();
+      phase_ = 0;
+    } else if (phase_ == 1) {
+      phase_ = 2;
+    }
+  }
+
+  void post_edge(uint64_t) {
+    Vtn_top* t = top;
+    if (phase_ == 0 && !q_.empty()) phase_ = 1;
+    t->apb_psel_i = phase_ != 0;
+    t->apb_penable_i = phase_ == 2;
+    if (phase_ != 0) {
+      t->apb_pwrite_i = q_.front()->write;
+      t->apb_paddr_i = q_.front()->addr;
+      t->apb_pwdata_i = q_.front()->data;
+      t->apb_pstrb_i = 0xf;
+    }
+  }
+
+ private:
+  std::deque<RegOpP> q_;
+  int phase_ = 0;
+};
+
+// Q-channel power controller, answers a wake in four cycles
+class QChan {
+ public:
+  enum State { RUN, REQUEST, STOPPED, EXIT, DENIED };
+  Vtn_top* top;
+  State state = RUN;
+  uint64_t accepts = 0, denies = 0, wakes = 0;
+  uint64_t wake_seen = 0, run_again = 0;
+
+  explicit QChan(Vtn_top* t) : top(t) {}
+
+  void request() {
+    if (state == RUN) state = REQUEST;
+  }
+  // The clock restarts when the power controller raises qreqn_i again
+  bool clock_stopped() const { return state == STOPPED; }
+  void reset() {
+    state = RUN;
+    wake_count_ = 0;
+  }
+
+  // Runs every cycle, with or without the clock
+  void step(uint64_t now) {
+    Vtn_top* t = top;
+    TB_CHECK(t->qacceptn_o || !t->qdeny_o, "Q-channel accept and deny together");
+    if (state == RUN) {
+      TB_CHECK(t->qacceptn_o, "Q-channel accept with no request");
+      TB_CHECK(!t->qdeny_o, "Q-channel deny with no request");
+    }
+    switch (state) {
+      case RUN:
+        break;
+      case REQUEST:
+        if (!t->qacceptn_o) {
+          state = STOPPED;
+          accepts++;
+        } else if (t->qdeny_o) {
+          state = DENIED;
+          denies++;
+        }
+        break;
+      case STOPPED:
+        if (t->qactive_o && wake_count_ == 0) {
+          wake_count_ = 1;
+          wake_seen = now;
+        } else if (wake_count_ > 0 && ++wake_count_ > 4) {
+          state = EXIT;
+          wake_count_ = 0;
+          wakes++;
+        }
+        break;
+      case EXIT:
+        if (t->qacceptn_o) {
+          state = RUN;
+          run_again = now;
+        }
+        break;
+      case DENIED:
+        if (!t->qdeny_o) state = RUN;
+        break;
+    }
+    t->qreqn_i = !(state == REQUEST || state == STOPPED);
+  }
+
+ private:
+  unsigned wake_count_ = 0;
+};
+
+}  // namespace tb

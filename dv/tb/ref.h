@@ -1,0 +1,275 @@
+// Transaction-level reference model of the controller
+#pragma once
+
+#include <map>
+#include <set>
+
+#include "peers.h"
+
+namespace tb {
+
+// Status as CQE DW3[31:17] without DNR and More: SCT [10:8], SC [7:0]
+inline unsigned st(unsigned sct, unsigned sc) { return sct << 8 | sc; }
+constexpr unsigned ST_OK = 0x000;
+constexpr unsigned ST_INVALID_OPCODE = 0x001;
+constexpr unsigned ST_INVALID_FIELD = 0x002;
+constexpr unsigned ST_DATA_XFER = 0x004;
+constexpr unsigned ST_INTERNAL = 0x006;
+constexpr unsigned ST_ABORT_REQ = 0x007;
+constexpr unsigned ST_INVALID_NS = 0x00b;
+constexpr unsigned ST_PRP_OFFSET = 0x013;
+constexpr unsigned ST_LBA_RANGE = 0x080;
+constexpr unsigned ST_CQ_INVALID = 0x100;
+constexpr unsigned ST_INVALID_QID = 0x101;
+constexpr unsigned ST_INVALID_QSIZE = 0x102;
+constexpr unsigned ST_INVALID_VECTOR = 0x108;
+constexpr unsigned ST_MEDIA = 0x281;
+
+constexpr unsigned NUM_QUEUES = 129;
+constexpr unsigned MAX_XFER = 2u << 20;
+
+// One command as the host sees it, with its expectation
+struct Cmd {
+  unsigned sqid = 0;
+  uint16_t cid = 0;
+  uint32_t dw[16]{};
+
+  // Host data: transfer byte i sits at page[(offset + i) / 4096]
+  std::vector<uint64_t> pages;
+  std::vector<uint64_t> list_pages;
+  bool list_entry_offset = false;
+  unsigned offset = 0;
+  size_t len = 0;
+  bool c2h = false;
+  std::vector<uint8_t> wdata;
+  std::vector<uint8_t> expect;  // controller to host data
+  std::vector<bool> expect_known;
+
+  // Expectation
+  unsigned exp_status = ST_OK;
+  bool any_status = false;
+  bool check_dw0 = false;
+  uint32_t exp_dw0 = 0;
+
+  // Outcome
+  bool done = false;
+  bool dropped = false;
+  unsigned status = 0;
+  uint32_t dw0 = 0;
+  unsigned sqhd = 0;
+  uint64_t submitted = 0, completed = 0;
+  std::function<void(Cmd&)> on_done;
+
+  unsigned opcode() const { return dw[0] & 0xff; }
+  uint64_t prp1() const { return dw[6] | (uint64_t)dw[7] << 32; }
+  uint64_t prp2() const { return dw[8] | (uint64_t)dw[9] << 32; }
+  uint64_t slba() const { return dw[10] | (uint64_t)dw[11] << 32; }
+  unsigned nlb() const { return dw[12] & 0xffff; }
+  uint64_t host_addr(size_t i) const { return pages[(offset + i) / 4096] + (offset + i) % 4096; }
+};
+using CmdP = std::shared_ptr<Cmd>;
+
+// Queue state the model keeps to predict queue creation
+struct RefQueue {
+  bool exists = false;
+  uint64_t base = 0;
+  unsigned size = 0;
+  unsigned cqid = 0;
+  unsigned vector = 0;
+  bool ien = false;
+};
+
+// Firmware policy for admin commands it answers itself
+struct FwPolicy {
+  static constexpr uint32_t NUM_QUEUES_DW0 = 127u << 16 | 127u;
+  static uint8_t identify_byte(unsigned cns, unsigned i) { return (uint8_t)(i * 7 + cns * 13 + (i >> 8)); }
+};
+
+class Ref {
+ public:
+  NsCfg* ns;
+  RefQueue sq[NUM_QUEUES], cq[NUM_QUEUES];
+  std::set<uint64_t> bad_pages;  // host pages whose reads fail
+  std::set<std::pair<unsigned, uint64_t>>* media_err = nullptr;
+
+  explicit Ref(NsCfg* n) : ns(n) {}
+
+  void controller_reset() {
+    for (unsigned q = 1; q < NUM_QUEUES; q++) sq[q] = cq[q] = RefQueue{};
+  }
+
+  std::vector<uint8_t>& block(unsigned n, uint64_t lba) {
+    auto key = std::make_pair(n, lba);
+    auto it = flash_.find(key);
+    if (it == flash_.end()) {
+      std::vector<uint8_t> v(ns[n].bs());
+      for (unsigned i = 0; i < v.size(); i++) v[i] = flash_fill(n, lba, i);
+      it = flash_.emplace(key, v).first;
+    }
+    return it->second;
+  }
+  bool block_known(unsigned n, uint64_t lba) const { return !unknown_.count({n, lba}); }
+
+  // Status an I/O command must complete with, from the command checks
+  unsigned io_status(const Cmd& c) const {
+    unsigned opc = c.opcode();
+    unsigned fuse = (c.dw[0] >> 8) & 3;
+    unsigned psdt = (c.dw[0] >> 14) & 3;
+    if (opc != 0x00 && opc != 0x01 && opc != 0x02 && opc != 0x08 && opc != 0x09) return ST_INVALID_OPCODE;
+    if (fuse || psdt) return ST_INVALID_FIELD;
+    uint32_t nsid = c.dw[1];
+    if (opc == 0x00 && nsid == 0xffffffffu) return ST_OK;
+    if (nsid < 1 || nsid > 32 || !ns[nsid - 1].active) return ST_INVALID_NS;
+    const NsCfg& n = ns[nsid - 1];
+    if (opc == 0x01 || opc == 0x02 || opc == 0x08) {
+      if (c.slba() + c.nlb() + 1 > n.size || c.slba() + c.nlb() + 1 < c.slba()) return ST_LBA_RANGE;
+    }
+    if (opc == 0x01 || opc == 0x02) {
+      if ((uint64_t)(c.nlb() + 1) * n.bs() > MAX_XFER) return ST_INVALID_FIELD;
+    }
+    if (opc == 0x01 || opc == 0x02 || opc == 0x09) {
+      if ((c.prp1() & 3) || c.list_entry_offset) return ST_PRP_OFFSET;
+    }
+    if (opc == 0x01 || opc == 0x02 || opc == 0x08) {
+      if (media_err)
+        for (uint64_t l = c.slba(); l <= c.slba() + c.nlb(); l++)
+          if (media_err->count({nsid - 1, l})) return ST_MEDIA;
+    }
+    // Reads the controller makes for this command
+    bool bad = false;
+    for (uint64_t p : c.list_pages) bad |= bad_pages.count(p) > 0;
+    if (opc == 0x01 || opc == 0x09)
+      for (uint64_t p : c.pages) bad |= bad_pages.count(p) > 0;
+    if (bad) return ST_DATA_XFER;
+    return ST_OK;
+  }
+
+  // Fill in the expectation of an I/O command at submission
+  void predict_io(Cmd& c) {
+    c.exp_status = io_status(c);
+    unsigned opc = c.opcode();
+    if (c.exp_status != ST_OK || opc != 0x02) return;
+    const NsCfg& n = ns[c.dw[1] - 1];
+    c.expect.assign(c.len, 0);
+    c.expect_known.assign(c.len, true);
+    for (size_t i = 0; i < c.len; i++) {
+      uint64_t lba = c.slba() + i / n.bs();
+      c.expect[i] = block(c.dw[1] - 1, lba)[i % n.bs()];
+      c.expect_known[i] = block_known(c.dw[1] - 1, lba);
+    }
+  }
+
+  // Apply a completed I/O command to the flash image
+  void retire_io(const Cmd& c) {
+    unsigned opc = c.opcode();
+    if (c.exp_status != ST_OK && c.dw[1] >= 1 && c.dw[1] <= 32 && (opc == 0x01 || opc == 0x08)) {
+      // A failed write leaves its blocks undefined
+      if (c.exp_status == ST_DATA_XFER || c.exp_status == ST_MEDIA || c.any_status)
+        for (uint64_t l = c.slba(); l <= c.slba() + c.nlb(); l++) mark_unknown(c.dw[1] - 1, l);
+      return;
+    }
+    if (c.status != ST_OK) return;
+    if (opc == 0x01) {
+      const NsCfg& n = ns[c.dw[1] - 1];
+      for (size_t i = 0; i < c.len; i++) block(c.dw[1] - 1, c.slba() + i / n.bs())[i % n.bs()] = c.wdata[i];
+      for (uint64_t l = c.slba(); l <= c.slba() + c.nlb(); l++) unknown_.erase({c.dw[1] - 1, l});
+    } else if (opc == 0x08) {
+      const NsCfg& n = ns[c.dw[1] - 1];
+      for (uint64_t l = c.slba(); l <= c.slba() + c.nlb(); l++) {
+        block(c.dw[1] - 1, l).assign(n.bs(), 0);
+        unknown_.erase({c.dw[1] - 1, l});
+      }
+    }
+  }
+
+  // A command cut short by a reset leaves its blocks undefined
+  void drop_io(const Cmd& c) {
+    unsigned opc = c.opcode();
+    if ((opc == 0x01 || opc == 0x08) && c.dw[1] >= 1 && c.dw[1] <= 32)
+      for (uint64_t l = c.slba(); l <= c.slba() + c.nlb() && l < c.slba() + 4096; l++) mark_unknown(c.dw[1] - 1, l);
+  }
+
+  // Queue creation done in hardware
+  unsigned create_cq_status(const Cmd& c) const {
+    unsigned qid = c.dw[10] & 0xffff, qsize = c.dw[10] >> 16;
+    unsigned pc = c.dw[11] & 1, iv = c.dw[11] >> 16;
+    if (qid == 0 || qid >= NUM_QUEUES || cq[qid].exists) return ST_INVALID_QID;
+    if (qsize == 0) return ST_INVALID_QSIZE;
+    if (iv >= NUM_QUEUES) return ST_INVALID_VECTOR;
+    if (!pc) return ST_INVALID_FIELD;
+    return ST_OK;
+  }
+  unsigned create_sq_status(const Cmd& c) const {
+    unsigned qid = c.dw[10] & 0xffff, qsize = c.dw[10] >> 16;
+    unsigned pc = c.dw[11] & 1, cqid = c.dw[11] >> 16;
+    if (qid == 0 || qid >= NUM_QUEUES || sq[qid].exists) return ST_INVALID_QID;
+    if (qsize == 0) return ST_INVALID_QSIZE;
+    if (!pc) return ST_INVALID_FIELD;
+    if (cqid == 0 || cqid >= NUM_QUEUES || !cq[cqid].exists) return ST_CQ_INVALID;
+    return ST_OK;
+  }
+
+  // Admin commands, in hardware or by the firmware model
+  void predict_admin(Cmd& c) {
+    switch (c.opcode()) {
+      case 0x05:
+        c.exp_status = create_cq_status(c);
+        break;
+      case 0x01:
+        c.exp_status = create_sq_status(c);
+        break;
+      case 0x00: {
+        unsigned q = c.dw[10] & 0xffff;
+        c.exp_status = (q == 0 || q >= NUM_QUEUES || !sq[q].exists) ? ST_INVALID_QID : ST_OK;
+        break;
+      }
+      case 0x04: {
+        unsigned q = c.dw[10] & 0xffff;
+        c.exp_status = (q == 0 || q >= NUM_QUEUES || !cq[q].exists) ? ST_INVALID_QID : ST_OK;
+        break;
+      }
+      case 0x06:
+        c.exp_status = ST_OK;
+        c.expect.resize(c.len);
+        c.expect_known.assign(c.len, true);
+        for (size_t i = 0; i < c.len; i++) c.expect[i] = FwPolicy::identify_byte(c.dw[10] & 0xff, i);
+        break;
+      case 0x09:
+      case 0x0a:
+        c.exp_status = ST_OK;
+        if ((c.dw[10] & 0xff) == 0x07) {
+          c.check_dw0 = true;
+          c.exp_dw0 = FwPolicy::NUM_QUEUES_DW0;
+        }
+        break;
+      case 0x08:
+      case 0x0c:
+        c.exp_status = ST_OK;
+        break;
+      default:
+        c.exp_status = ST_INVALID_OPCODE;
+    }
+  }
+
+  // Queue table effects of a completed admin command
+  void retire_admin(const Cmd& c) {
+    if (c.status != ST_OK) return;
+    unsigned q = c.dw[10] & 0xffff;
+    if (c.opcode() == 0x05) {
+      cq[q] = {true, c.prp1(), (c.dw[10] >> 16) + 1, 0, c.dw[11] >> 16, (c.dw[11] & 2) != 0};
+    } else if (c.opcode() == 0x01) {
+      sq[q] = {true, c.prp1(), (c.dw[10] >> 16) + 1, c.dw[11] >> 16, 0, false};
+    } else if (c.opcode() == 0x00) {
+      sq[q].exists = false;
+    } else if (c.opcode() == 0x04) {
+      cq[q].exists = false;
+    }
+  }
+
+ private:
+  void mark_unknown(unsigned n, uint64_t lba) { unknown_.insert({n, lba}); }
+  std::map<std::pair<unsigned, uint64_t>, std::vector<uint8_t>> flash_;
+  std::set<std::pair<unsigned, uint64_t>> unknown_;
+};
+
+}  // namespace tb

@@ -1,0 +1,118 @@
+// Throughput targets and arbitration fairness
+#include "tests.h"
+
+namespace tb {
+
+// Runs 128 KiB transfers at depth 64 and measures host channel use over the
+// middle of the run
+static Task<> bulk(Env& env, bool write) {
+  if (!co_await bringup(env, 1, 128)) co_return;
+  Traffic t;
+  t.depth = 64;
+  t.count = 112;
+  t.write_share = write ? 1.0 : 0.0;
+  t.min_blocks = t.max_blocks = 256;
+  auto tr = start_traffic(env, t, 1ull << 23);
+  co_await until([tr = tr.get()] { return tr->done >= 16; });
+  env.reset_figures();
+  co_await until([tr = tr.get()] { return tr->done >= 80; });
+  uint64_t cycles_in = env.clock_cycles;
+  double use, share;
+  if (write) {
+    use = (double)env.host.r_payload_beats / cycles_in;
+    share = env.host.r_beats ? (double)env.host.r_payload_beats / env.host.r_beats : 0;
+    std::printf("FIGURE write_128k R payload beats per cycle %.3f, payload share of R beats %.3f (target 0.85)\n", use,
+                share);
+    TB_CHECK(use >= 0.85, "128 KiB writes: %.3f host R payload beats per cycle", use);
+  } else {
+    use = (double)env.host.w_payload_beats / cycles_in;
+    share = env.host.w_beats ? (double)env.host.w_payload_beats / env.host.w_beats : 0;
+    std::printf("FIGURE read_128k W payload beats per cycle %.3f, payload share of W beats %.3f (target 0.88)\n", use,
+                share);
+    TB_CHECK(use >= 0.88, "128 KiB reads: %.3f host W payload beats per cycle", use);
+  }
+  co_await until([tr = tr.get()] { return tr->done == tr->count; });
+  co_await env.drain();
+}
+
+TB_TEST(perf_read_128k) { co_await bulk(env, false); }
+TB_TEST(perf_write_128k) { co_await bulk(env, true); }
+
+// Creates queue pairs 1 to n without MSI-X set up beyond the vector
+static Task<bool> many_queues(Env& env, unsigned n, unsigned size) {
+  co_await env.fw_init();
+  if (!co_await env.enable(64)) co_return false;
+  for (unsigned q = 1; q <= n; q++) {
+    co_await env.setup_msix(q);
+    if (!co_await env.create_pair(q, size)) co_return false;
+  }
+  co_return true;
+}
+
+TB_TEST(perf_rand_512) {
+  if (!co_await many_queues(env, 64, 32)) co_return;
+  // Each queue is kept 16 deep
+  std::vector<std::shared_ptr<Traffic>> all;
+  auto pool = std::make_shared<LbaPool>(1ull << 24);
+  for (unsigned q = 1; q <= 64; q++) {
+    auto t = std::make_shared<Traffic>();
+    t->queues = {q};
+    t->depth = 16;
+    t->count = 64;
+    t->write_share = 0.0;
+    t->min_blocks = t->max_blocks = 1;
+    sched().spawn(run_traffic(env, t, pool));
+    all.push_back(t);
+  }
+  auto done = [all] {
+    unsigned n = 0;
+    for (auto& t : all) n += t->done;
+    return n;
+  };
+  co_await until([&done] { return done() >= 512; });
+  uint64_t t0 = env.now, n0 = done();
+  co_await until([&done] { return done() >= 3584; });
+  double per = (double)(env.now - t0) / (done() - n0);
+  std::printf("FIGURE random_512b_reads %.1f cycles per command over 64 queues (target 40)\n", per);
+  TB_CHECK(per <= 40.0, "512-byte random reads: one command every %.1f cycles", per);
+  co_await until([&done] { return done() == 64 * 64; });
+  co_await env.drain();
+}
+
+TB_TEST(review_rr_fairness) {
+  if (!co_await many_queues(env, 64, 64)) co_return;
+  // Doorbells held until every queue is loaded, so all start backlogged
+  for (unsigned q = 1; q <= 64; q++) env.sq[q].hold_doorbell = true;
+  uint64_t lba = 0;
+  for (unsigned q = 1; q <= 64; q++)
+    for (int i = 0; i < 60; i++, lba += 8) env.submit(q, env.make_rw(false, 1, lba, 0));
+  std::vector<uint64_t> base(65);
+  for (unsigned q = 1; q <= 64; q++) {
+    env.sq[q].hold_doorbell = false;
+    env.ring_sq(q);
+  }
+  co_await until([&env] {
+    uint64_t n = 0;
+    for (unsigned q = 1; q <= 64; q++) n += env.sq[q].fetched;
+    return n >= 1280;
+  });
+  for (unsigned q = 1; q <= 64; q++) base[q] = env.sq[q].fetched;
+  co_await until([&env] {
+    uint64_t n = 0;
+    for (unsigned q = 1; q <= 64; q++) n += env.sq[q].fetched;
+    return n >= 1280 + 1920;
+  });
+  uint64_t lo = UINT64_MAX, hi = 0;
+  for (unsigned q = 1; q <= 64; q++) {
+    uint64_t n = env.sq[q].fetched - base[q];
+    lo = std::min(lo, n);
+    hi = std::max(hi, n);
+  }
+  std::printf("FIGURE round_robin fetched per queue min=%llu max=%llu mean=30.0 over 64 queues\n",
+              (unsigned long long)lo, (unsigned long long)hi);
+  TB_CHECK(lo >= 15 && hi <= 45, "round robin uneven: %llu to %llu commands per queue where 30 is fair",
+           (unsigned long long)lo, (unsigned long long)hi);
+  co_await env.drain();
+}
+
+}  // namespace tb

@@ -1,0 +1,127 @@
+// Test registry and shared bring-up steps
+#pragma once
+
+#include "env.h"
+
+namespace tb {
+
+struct TestDef {
+  const char* name;
+  Task<> (*body)(Env&);
+};
+
+std::vector<TestDef>& registry();
+
+struct Register {
+  Register(const char* name, Task<> (*body)(Env&)) { registry().push_back({name, body}); }
+};
+
+#define TB_TEST(name)                                  \
+  static Task<> test_##name(Env& env);                 \
+  static Register register_##name(#name, test_##name); \
+  static Task<> test_##name(Env& env)
+
+// Namespaces every test starts with
+inline void default_namespaces(Env& env) {
+  env.ns[0] = {true, false, 1ull << 24};
+  env.ns[1] = {true, true, 1ull << 21};
+  env.ns[2] = {true, false, 4096};
+}
+
+// Firmware settings, admin queues, then I/O queue pairs 1 to n
+inline Task<bool> bringup(Env& env, unsigned queues = 1, unsigned size = 64) {
+  co_await env.fw_init();
+  if (!co_await env.enable()) co_return false;
+  for (unsigned q = 1; q <= queues; q++) {
+    co_await env.setup_msix(q);
+    if (!co_await env.create_pair(q, size)) {
+      fail("creating queue pair %u failed", q);
+      co_return false;
+    }
+  }
+  co_return true;
+}
+
+// Keeps block ranges of commands in flight apart
+class LbaPool {
+ public:
+  explicit LbaPool(uint64_t span) : span_(span) {}
+  uint64_t take(unsigned blocks) {
+    for (;;) {
+      uint64_t start = urand(0, span_ / 4096 - 1) * 4096;
+      bool clash = false;
+      for (auto& [s, n] : used_)
+        if (start < s + n && s < start + blocks) clash = true;
+      if (!clash) {
+        used_[start] = blocks;
+        return start;
+      }
+    }
+  }
+  void give(uint64_t start) { used_.erase(start); }
+
+ private:
+  uint64_t span_;
+  std::map<uint64_t, unsigned> used_;
+};
+
+// Random I/O that keeps a queue depth on a set of queues
+struct Traffic {
+  std::vector<unsigned> queues{1};
+  unsigned depth = 8;
+  unsigned count = 64;
+  unsigned nsid = 1;
+  unsigned min_blocks = 1, max_blocks = 16;
+  double write_share = 0.5;
+  double other_share = 0.0;  // flush and write zeroes
+  bool random_offset = false;
+  bool stop = false;
+  unsigned issued = 0, done = 0, inflight = 0;
+  std::vector<CmdP> cmds;
+};
+
+inline Task<> run_traffic(Env& env, std::shared_ptr<Traffic> t, std::shared_ptr<LbaPool> pool) {
+  unsigned gen = env.reset_gen;
+  while (t->issued < t->count && !t->stop && gen == env.reset_gen) {
+    if (t->inflight >= t->depth) {
+      co_await cycles(1);
+      continue;
+    }
+    unsigned q = t->queues[urand(0, t->queues.size() - 1)];
+    if (env.sq_full(q)) {
+      co_await cycles(1);
+      continue;
+    }
+    unsigned blocks = urand(t->min_blocks, t->max_blocks);
+    uint64_t lba = pool->take(blocks);
+    CmdP c;
+    double pick = std::uniform_real_distribution<double>(0, 1)(rng());
+    if (pick < t->other_share) {
+      c = chance(0.5) ? env.make_flush(t->nsid) : env.make_write_zeroes(t->nsid, lba, blocks - 1);
+    } else {
+      PrpOpts o;
+      if (t->random_offset) o.offset = 4 * urand(0, 1023);
+      c = env.make_rw(pick < t->other_share + t->write_share, t->nsid, lba, blocks - 1, o);
+    }
+    c->on_done = [t, pool, lba](Cmd&) {
+      pool->give(lba);
+      t->inflight--;
+      t->done++;
+    };
+    t->inflight++;
+    t->issued++;
+    t->cmds.push_back(c);
+    env.submit(q, c);
+    co_await cycles(urand(0, 3));
+  }
+  if (!t->stop)
+    co_await until([t = t.get(), &env, gen] { return t->inflight == 0 || t->stop || gen != env.reset_gen; });
+}
+
+inline std::shared_ptr<Traffic> start_traffic(Env& env, Traffic cfg, uint64_t span = 1ull << 22) {
+  auto t = std::make_shared<Traffic>(cfg);
+  sched().spawn(run_traffic(env, t, std::make_shared<LbaPool>(span)));
+  return t;
+}
+
+}  // namespace tb

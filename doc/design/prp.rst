@@ -142,5 +142,10 @@ walker can issue a read or move on, while a list beat is in the pipeline and
 while the emitter can make progress or presents a record. A walker waiting
 for window room or for list data is not busy, and neither is an emitter
 waiting for entries, because the list beat that unblocks them wakes the
-clock. ``idle_o`` is high when no request is held and no list read is
-outstanding.
+clock. ``idle_o`` is high when no list read is outstanding or about to be
+issued and neither the walker nor the emitter can take a step on its own. A
+record waiting at ``prpc`` and requests still held in contexts do not count,
+because tn_cmd stops taking records during a controller reset and the clear
+drops them. The walker does not see that dispatch has stopped, so after a
+reset begins it can still read up to one window of list entries for each
+request already in a context, and the reset waits for those reads.

@@ -113,9 +113,12 @@ high when reset ends. If it is low, the block treats it as a new
 quiescence request, which is denied because the idle timer has only just
 started.
 
-During an FLR or controller reset every port keeps its protocol. The host
-and buffer masters and the back-end descriptor port issue nothing new after
-step 1, while the response channels keep accepting. The first cycle after
+During an FLR or controller reset every port keeps its protocol. The
+back-end descriptor port and the buffer master issue nothing new after step
+1, and the host master issues no new SQE or data read and no new data
+write. The PRP walker may still issue list reads for commands whose PRP
+translation had already started, up to 64 entries per walker context, and
+step 3 waits for them. The response channels keep accepting. The first cycle after
 the clear is an ordinary cycle. A CC write that sets EN in that cycle
 starts a new enable, and a read of CSTS presented in it returns RDY = 0.
 

@@ -477,7 +477,6 @@ module tn_cmd_disp
   `TN_ASSERT_IMPL(DispRecordLast, issue, prpc_i.last == last, clk_i, rst_ni)
   `TN_ASSERT_IMPL(DispRecordExpected, prpc_valid_i && prpc_ready_o, data_job, clk_i, rst_ni)
   `TN_ASSERT_IMPL(DispOneOutput, load_dmac || load_desc || load_dgo, out_free, clk_i, rst_ni)
-  `TN_ASSERT_IMPL(DispChunkInRange, state_q != C_IDLE, chunk_q <= job_i.last_chunk + 1'b1, clk_i,
-                  rst_ni)
+  `TN_ASSERT_IMPL(DispChunkInRange, state_q != C_IDLE, chunk_q <= job_i.last_chunk, clk_i, rst_ni)
 
 endmodule

@@ -556,7 +556,11 @@ module tn_prp
   // Status
   // ------------------------------------------------------------------
   assign busy_o = alloc || list_busy || emit_busy;
-  assign idle_o = !in_valid_q && (count_q == '0) && list_idle;
+
+  // A record waiting for tn_cmd does not count against idle. Dispatch stops
+  // during a controller reset and leaves requests in their contexts until the
+  // clear, so only list reads and steps we can still take ourselves matter.
+  assign idle_o = list_idle && !list_busy && !alloc && (!emit_busy || (emit_state_q == E_OUT));
 
   // ------------------------------------------------------------------
   // Checks

@@ -10,14 +10,18 @@ SUITE ?= $(DV)/tests/cases/suite.txt
 
 TB_SRCS := $(wildcard $(DV)/tb/*.cpp)
 TB_HDRS := $(wildcard $(DV)/tb/*.h)
-RTL_SRCS := $(shell find $(DV)/../rtl -name '*.sv' -o -name '*.svh' -o -name '*.f')
+RTL_SRCS := $(shell find $(DV)/../rtl $(DV)/formal/bind $(DV)/formal/checkers -name '*.sv' -o -name '*.svh' -o -name '*.f')
 
 # Lint warnings are reported by the lint target, so they must not stop a
 # simulation build here.
 VFLAGS := --cc --exe --build -j $(JOBS) --top-module tn_top \
   --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
   -CFLAGS "-std=c++20 -O2 -I$(DV)/tb" \
-  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2"
+  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" $(EXTRA_VFLAGS)
+
+# The formal checkers are bound into every simulation build, so each proved
+# property also runs as concurrent SVA in every test.
+BIND_F := $(abspath $(DV)/formal/bind/top.f)
 
 SIM := $(BUILD)/obj/Vtn_top
 
@@ -27,7 +31,7 @@ build: $(SIM)
 
 $(SIM): $(TB_SRCS) $(TB_HDRS) $(RTL_SRCS)
 	mkdir -p $(BUILD)/obj
-	verilator $(VFLAGS) -Mdir $(BUILD)/obj -F $(RTL_F) $(TB_SRCS) -o Vtn_top
+	verilator $(VFLAGS) -Mdir $(BUILD)/obj -F $(RTL_F) -F $(BIND_F) $(TB_SRCS) -o Vtn_top
 
 test: build
 	python3 $(DV)/run_tests.py --sim $(SIM) --suite $(SUITE) \

@@ -20,6 +20,7 @@ $(UNITS:%=build-%): build-%:
 	rm -f $(BUILD)/$*/Vtn_$*
 	verilator $(VFLAGS) tn_$* -Mdir $(BUILD)/$* \
 	  -F $(RTL)/lib/lib.f -F $(RTL)/$*/$*.f \
+	  $(if $(wildcard $(HERE)/../formal/bind/$*.f),-F $(HERE)/../formal/bind/$*.f) $(EXTRA_VFLAGS) \
 	  -CFLAGS "$(CXXFLAGS)" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1" \
 	  $(HERE)/$*/tb_$*.cpp -o Vtn_$* > $(BUILD)/$*/build.log 2>&1 \
 	  || (tail -30 $(BUILD)/$*/build.log; exit 1)

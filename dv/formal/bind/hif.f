@@ -1,0 +1,2 @@
+../checkers/tn_hwr_order_chk.sv
+tn_hif_bind.sv

@@ -1,0 +1,4 @@
+-F qtab.f
+-F hif.f
+-F sqf.f
+-F cq.f

@@ -153,7 +153,10 @@ module tn_ctl_abort
   assign closed_o = closed_q;
   assign aborted_o = aborted_q;
   assign done_o = done_q;
-  assign busy_o = done_q || (close != '0);
+  // Registered only, because busy feeds the Q-channel's qactive_o and must
+  // not open a path from the back-end response port. A closing slot comes
+  // from tn_cmd activity, which keeps the instance busy in that cycle anyway.
+  assign busy_o = done_q;
 
   // Checks
   `TN_ASSERT(AbortCountNoUnderflow, !cpl_note_valid_i || io_fetch_i || (io_count_q != '0), clk_i,

@@ -48,6 +48,16 @@ module tn_pwr
   logic ram_ret_q;
   logic [HYST_W-1:0] hold_q[NUM_UNITS];
   logic [NUM_UNITS-1:0] unit_en  /* verilator public_flat_rd */;
+  logic in_reset_q;
+
+  // Reset seen, cleared on the first clock after release
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_reset_q <= 1'b1;
+    end else begin
+      in_reset_q <= 1'b0;
+    end
+  end
 
   // Per-unit enables and gates
   for (genvar u = 0; u < NUM_UNITS; u++) begin : g_unit
@@ -62,8 +72,11 @@ module tn_pwr
     end
 
     // Gates stay open during reset so that every gated flop sees a clock
-    // edge with reset asserted, whatever level reset started from.
-    assign unit_en[u] = ((unit_req_i[u] || (hold_q[u] != '0)) && (state_q != Q_STOPPED)) || !rst_ni;
+    // edge with reset asserted, whatever level reset started from. The
+    // enable takes a local flop rather than the reset net, which is not a
+    // timing path we want into every gate.
+    assign unit_en[u] = ((unit_req_i[u] || (hold_q[u] != '0)) && (state_q != Q_STOPPED))
+        || in_reset_q;
 
     tn_cg u_cg (
         .clk_i    (clk_i),

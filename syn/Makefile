@@ -1,0 +1,69 @@
+# Synthesis, static timing and layout of tn_top on ASAP7
+
+SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+BUILD ?= $(abspath $(SYN_DIR)/../build/syn)
+NUM_CORES ?= $(shell nproc)
+SHELL := /bin/bash
+
+ifeq ($(strip $(FLOW_HOME)),)
+  $(error FLOW_HOME must point to the OpenROAD flow scripts)
+endif
+
+# The flow runs in the build folder, and each of its stages reads the same
+# design configuration and SDC.
+ORFS = $(MAKE) --no-print-directory -C $(BUILD) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(SYN_DIR)/config.mk WORK_HOME=$(BUILD) NUM_CORES=$(NUM_CORES)
+ORFS_VAR = $$($(ORFS) print-$(1) | sed -n 's/^$(1): //p')
+
+RESULTS = $(BUILD)/results/asap7/tn_top/base
+REPORTS = $(BUILD)/reports/asap7/tn_top/base
+NETLIST = $(RESULTS)/1_2_yosys.v
+STDCELL_V = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+port_msb = $$(sed -n 's/^ *[a-z]*put \[\([0-9]*\):0\] $(1);/\1/p' $(NETLIST))
+
+.PHONY: synth sta pnr gl_reset_check clean
+
+# Full-size netlist, its slow-corner timing and its reset from unknown state
+synth:
+	mkdir -p $(BUILD)
+	$(ORFS) synth
+	$(MAKE) -f $(SYN_DIR)/Makefile sta gl_reset_check BUILD=$(BUILD)
+
+sta:
+	set -o pipefail; REPORT_DIR=$(REPORTS)/sta NETLIST=$(NETLIST) SDC_FILE=$(SYN_DIR)/tn_top.sdc \
+	  WC_LIBS="$(call ORFS_VAR,WC_LIB_FILES)" \
+	  sta -no_init -no_splash -exit $(SYN_DIR)/sta.tcl 2>&1 | tee $(REPORTS)/sta.log
+	grep -E '^(Chip area|[[:space:]]+[0-9]+ +[0-9.E+-]* +cells$$)' $(REPORTS)/synth_stat.txt | tail -2
+	cat $(REPORTS)/sta/timing_summary.txt
+	@echo "failing endpoints: $$(($$(wc -l < $(REPORTS)/sta/failing_paths.txt) - 1))"
+
+# Layout, one unit at a time
+# The whole block is several times the 40,000 cells that the flow routes in
+# a working session, so each unit is laid out alone at full size from the
+# same configuration and SDC. Paths between units are timed by synth.
+UNITS ?= regs ctl pwr qtab arb sqf cmd prp dma hif cq irq
+
+pnr: $(addprefix pnr-,$(UNITS))
+	cat $(BUILD)/pnr-*.txt
+
+pnr-%:
+	mkdir -p $(BUILD)
+	$(ORFS) TN_UNIT=$* finish
+	LOGS=$(BUILD)/logs/asap7/tn_$*/base; \
+	jq -r --arg unit $* -s '"\($$unit): DRC \(.[0].detailedroute__route__drc_errors), setup WNS \(.[1].finish__timing__setup__ws), hold WNS \(.[1].finish__timing__hold__ws)"' \
+	  $$LOGS/5_2_route.json $$LOGS/6_report.json | tee $(BUILD)/pnr-$*.txt; \
+	jq -e -s '.[0].detailedroute__route__drc_errors == 0 and .[1].finish__timing__setup__ws >= 0 and .[1].finish__timing__hold__ws >= 0' \
+	  $$LOGS/5_2_route.json $$LOGS/6_report.json > /dev/null
+
+# Reset of the synthesized netlist from unknown state, in Icarus
+gl_reset_check:
+	mkdir -p $(BUILD)/gl
+	iverilog -g2012 -o $(BUILD)/gl/gl_reset_check.vvp -s gl_reset_check \
+	  -DBE_DESC_MSB=$(call port_msb,be_desc_o) -DBE_RSP_MSB=$(call port_msb,be_rsp_i) \
+	  -DBE_CANCEL_MSB=$(call port_msb,be_cancel_o) $(SYN_DIR)/gl_reset_check.sv $(NETLIST) \
+	  $(SYN_DIR)/models/*.v $(STDCELL_V)/*RVT*.v $(STDCELL_V)/empty.v
+	set -o pipefail; vvp -n $(BUILD)/gl/gl_reset_check.vvp | tee $(BUILD)/gl/gl_reset_check.log
+	grep -q '^PASS gl_reset_check' $(BUILD)/gl/gl_reset_check.log
+
+clean:
+	rm -rf $(BUILD)

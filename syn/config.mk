@@ -1,0 +1,49 @@
+# OpenROAD flow design configuration for tn_top on ASAP7
+
+SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+RTL_DIR := $(abspath $(SYN_DIR)/../rtl)
+TN_TOP_F ?= $(RTL_DIR)/tn_top.f
+
+# Source list
+# A .f line is a source path relative to the list, an +incdir+ or a nested
+# -F list. Nested lists are expanded here so the flow sees plain files.
+f_words = $(if $(1),$(shell sed -e 's/^-F[[:space:]]*/-F:/' $(1)))
+f_path = $(if $(filter /%,$(2)),$(2),$(abspath $(dir $(1))$(2)))
+expand_f = $(foreach word,$(call f_words,$(1)),$(if $(filter -F:%,$(word)),$(call expand_f,$(call f_path,$(1),$(patsubst -F:%,%,$(word)))),$(if $(filter +incdir+%,$(word)),,$(call f_path,$(1),$(word)))))
+
+# TN_UNIT names one unit (dma, say) to lay it out alone.
+TN_UNIT ?=
+ifneq ($(TN_UNIT),)
+  UNIT_FILES = $(call expand_f,$(RTL_DIR)/lib/lib.f) $(call expand_f,$(RTL_DIR)/$(TN_UNIT)/$(TN_UNIT).f)
+endif
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(if $(TN_UNIT),tn_$(TN_UNIT),tn_top)
+export VERILOG_FILES = $(if $(TN_UNIT),$(UNIT_FILES),$(call expand_f,$(TN_TOP_F)))
+export VERILOG_INCLUDE_DIRS = $(RTL_DIR)/include
+export VERILOG_DEFINES = -D TN_ASAP7
+export SDC_FILE = $(SYN_DIR)/tn_top.sdc
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# Memory macros used by the RAM wrappers
+MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 \
+         fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 \
+         fakeram7_256x32 fakeram7_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.55
+export MACRO_PLACE_HALO = 2 2

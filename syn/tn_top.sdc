@@ -1,0 +1,44 @@
+# Timing constraints for tn_top and for each unit laid out alone (times in ps)
+
+set clk_period 2080
+set io_max 620
+set in_min 100
+set out_min 0
+
+# Clock
+create_clock -name clk -period $clk_period [get_ports clk_i]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# Scan mode is static in function
+set test_mode [get_ports -quiet test_en_i]
+if {[llength $test_mode]} {
+  set_case_analysis 0 $test_mode
+}
+
+# Port delays
+# The PCIe controller, the back end, the buffer and the firmware bus all
+# run on clk and take 30% of the period on their side. The minimum input
+# delay stands for their clock-to-output.
+set data_inputs [all_inputs -no_clocks]
+set_input_delay -max $io_max -clock clk $data_inputs
+set_input_delay -min $in_min -clock clk $data_inputs
+set_output_delay -max $io_max -clock clk [all_outputs]
+set_output_delay -min $out_min -clock clk [all_outputs]
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 4 [all_outputs]
+
+# Wake path to qactive_o
+# The bus valids, FLR and the MSI-X bits reach qactive_o through gates only,
+# so the power controller sees a wake while our clock is stopped. It samples
+# qactive_o through its own synchronizer, so the path has no clock relation
+# and we bound our part of it instead of timing it against clk. The port
+# delays still count on this path, so the bound is our 500 ps plus both.
+set wake_inputs [get_ports -quiet {
+  s_axil_awvalid_i s_axil_arvalid_i apb_psel_i bus_wake_i flr_req_i msix_en_i msix_fmask_i
+}]
+set wake_output [get_ports -quiet qactive_o]
+if {[llength $wake_output]} {
+  set_max_delay [expr {$io_max + 500 + $io_max}] -from $wake_inputs -to $wake_output
+  set_min_delay 0 -from $wake_inputs -to $wake_output
+}

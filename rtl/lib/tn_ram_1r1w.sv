@@ -7,7 +7,7 @@
 module tn_ram_1r1w #(
     parameter int unsigned DEPTH = 64,
     parameter int unsigned WIDTH = 32,
-    localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    localparam int unsigned AW = (DEPTH > 1) ? unsigned'($clog2(DEPTH)) : 1
 ) (
     input  logic             clk_i,
     input  logic             ret_i,
@@ -218,7 +218,7 @@ module tn_ram_1r1w #(
 `endif
 
   // Checks
-  `TN_ASSERT(RamWaddrInRange, !we_i || (int'(waddr_i) < DEPTH), clk_i, 1'b1)
-  `TN_ASSERT(RamRaddrInRange, !re_i || (int'(raddr_i) < DEPTH), clk_i, 1'b1)
+  `TN_ASSERT(RamWaddrInRange, !we_i || (32'(waddr_i) < DEPTH), clk_i, 1'b1)
+  `TN_ASSERT(RamRaddrInRange, !re_i || (32'(raddr_i) < DEPTH), clk_i, 1'b1)
 
 endmodule

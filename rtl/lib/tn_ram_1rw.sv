@@ -5,7 +5,7 @@
 module tn_ram_1rw #(
     parameter int unsigned DEPTH = 64,
     parameter int unsigned WIDTH = 32,
-    localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    localparam int unsigned AW = (DEPTH > 1) ? unsigned'($clog2(DEPTH)) : 1
 ) (
     input  logic             clk_i,
     input  logic             ret_i,
@@ -216,6 +216,6 @@ module tn_ram_1rw #(
 `endif
 
   // Checks
-  `TN_ASSERT(RamAddrInRange, !en_i || (int'(addr_i) < DEPTH), clk_i, 1'b1)
+  `TN_ASSERT(RamAddrInRange, !en_i || (32'(addr_i) < DEPTH), clk_i, 1'b1)
 
 endmodule

@@ -41,6 +41,8 @@ not change.
 
 .. include:: interface/backend.rst
 
+.. include:: interface/status.rst
+
 .. include:: interface/ordering.rst
 
 .. include:: interface/resets.rst

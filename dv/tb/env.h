@@ -32,7 +32,8 @@ constexpr uint32_t F_CTL_STATUS = 0x100, F_CTL_ACK = 0x104, F_CTL_FATAL = 0x108;
 constexpr uint32_t F_VEC_CD = 0x200, F_NS = 0x400;
 constexpr uint32_t F_MB_POP = 0x800, F_MB_SEL = 0x804, F_MB_HOLD = 0x808, F_MB_STATUS = 0x80c;
 constexpr uint32_t F_XFER_ADDR_LO = 0x810, F_XFER_ADDR_HI = 0x814, F_XFER_OFFSET = 0x818, F_XFER_CTRL = 0x81c;
-constexpr uint32_t F_XFER_DONE = 0x820, F_CPL_DW0 = 0x824, F_CPL_CTRL = 0x828, F_SQE = 0x840;
+constexpr uint32_t F_XFER_DONE = 0x820, F_CPL_DW0 = 0x824, F_CPL_CTRL = 0x828, F_XFER_TOTAL = 0x82c;
+constexpr uint32_t F_SQE = 0x840;
 inline uint32_t f_abort_ctrl(unsigned n) { return 0x110 + 16 * n; }
 inline uint32_t f_abort_id(unsigned n) { return 0x114 + 16 * n; }
 inline uint32_t f_sq(unsigned q, unsigned f) { return 0x4000 + 0x20 * q + 4 * f; }
@@ -126,16 +127,22 @@ class Env {
   uint64_t msix_pending_cqe[NUM_QUEUES]{};  // messages owed, one per CQE
   bool msix_held[NUM_QUEUES]{};             // one message owed from a mask
   uint64_t msix_count[NUM_QUEUES]{};
+  bool check_reset_ports = false;  // port levels checked while rst_ni is low
+  uint64_t reset_cycles_checked = 0;
   bool strict_msix = true;           // one message per CQE, with coalescing off
+  bool coalescing = false;           // a message covers every CQE of its vector before it
   uint64_t quiet_from = UINT64_MAX;  // no CQE or MSI-X may be issued from this cycle on
 
   // Firmware view
   uint64_t evt_count[EV_COUNT]{};
   std::vector<uint32_t> dberr_info;
   std::deque<uint32_t> xfer_done;
+  uint64_t xfer_requested = 0;
+  uint64_t fw_image_base = 0, fw_image_len = 0;  // where firmware put Firmware Image Download data
   std::vector<unsigned> held_tags;
   bool fw_auto_ack_reset = true, fw_auto_ack_shutdown = true;
   bool fw_busy = false;
+  uint32_t fw_evt_mask = (1u << EV_COUNT) - 1;  // events the firmware model acts on
   unsigned fw_gen = 0;
 
   // Figures
@@ -145,6 +152,10 @@ class Env {
   uint64_t window_start = 0;
 
   std::function<void()> each_cycle;
+  std::function<void(unsigned vector, uint64_t aw_cycle)> on_msix;
+  std::function<void(unsigned cq, const Cmd& c, uint64_t aw_cycle)> on_cqe_seen;
+  std::function<void(unsigned sq, unsigned entries, uint64_t cycle)> on_sqe_read;
+  std::map<unsigned, CmdP> read_slot_owner;  // last read chunk given each slot
 
   Env(VerilatedContext* c, const std::string& n)
       : ctx(c),
@@ -157,6 +168,8 @@ class Env {
         qc(top),
         ref(ns),
         name(n) {
+    // Set here because main runs the first reset before the test body starts
+    check_reset_ports = n == "reset_ports_quiet";
     for (auto& m : msix_masked) m = true;
     ref.media_err = &be.media_err;
     be.slot_base = SLOT_BASE;
@@ -206,8 +219,36 @@ class Env {
     top->apb_psel_i = top->apb_penable_i = 0;
   }
 
+  // While rst_ni is low no port may take or offer a transfer. The check
+  // starts after the first clock edge, because the outputs are still at
+  // their random initial values in the cycle of the falling edge at time
+  // zero, unlike a falling edge later in the run.
+  void check_reset_outputs() {
+    Vtn_top* t = top;
+    reset_cycles_checked++;
+    const std::pair<const char*, bool> wrong[] = {
+        {"s_axil_awready_o", t->s_axil_awready_o}, {"s_axil_wready_o", t->s_axil_wready_o},
+        {"s_axil_arready_o", t->s_axil_arready_o}, {"apb_pready_o", t->apb_pready_o},
+        {"m_host_rready_o", t->m_host_rready_o},   {"m_host_bready_o", t->m_host_bready_o},
+        {"m_buf_rready_o", t->m_buf_rready_o},     {"m_buf_bready_o", t->m_buf_bready_o},
+        {"be_rsp_ready_o", t->be_rsp_ready_o},     {"s_axil_bvalid_o", t->s_axil_bvalid_o},
+        {"s_axil_rvalid_o", t->s_axil_rvalid_o},   {"m_host_arvalid_o", t->m_host_arvalid_o},
+        {"m_host_awvalid_o", t->m_host_awvalid_o}, {"m_host_wvalid_o", t->m_host_wvalid_o},
+        {"m_buf_arvalid_o", t->m_buf_arvalid_o},   {"m_buf_awvalid_o", t->m_buf_awvalid_o},
+        {"m_buf_wvalid_o", t->m_buf_wvalid_o},     {"be_desc_valid_o", t->be_desc_valid_o},
+        {"be_cancel_valid_o", t->be_cancel_valid_o}, {"qacceptn_o low", !t->qacceptn_o},
+        {"qdeny_o", t->qdeny_o},                   {"qactive_o low", !t->qactive_o},
+        {"aspm_idle_o", t->aspm_idle_o},           {"fw_irq_o", t->fw_irq_o},
+        {"flr_done_o", t->flr_done_o}};
+    std::string names;
+    for (auto& [name, bad] : wrong)
+      if (bad) names += std::string(names.empty() ? "" : ", ") + name;
+    if (!names.empty() && reset_outputs_seen_.insert(names).second) fail("while rst_ni is low: %s", names.c_str());
+  }
+
   void cycle() {
     top->eval();
+    if (check_reset_ports && in_reset && !top->rst_ni && now > 0) check_reset_outputs();
     if (!in_reset) qc.step(now);
     bool stopped = qc.clock_stopped();
     // With the instance clock stopped no transfer can complete, but the
@@ -295,6 +336,8 @@ class Env {
       for (auto& m : msix_masked) m = true;
     tag_cmd_.clear();
     page_owner_.clear();
+    read_slot_owner.clear();
+    xfer_requested = xfer_done.size();
   }
 
   bool outstanding() const {
@@ -479,6 +522,27 @@ class Env {
     c->dw[10] = (uint32_t)slba;
     c->dw[11] = (uint32_t)(slba >> 32);
     c->dw[12] = nlb;
+    return c;
+  }
+
+  // Dataset Management with nr+1 ranges, each of one to 256 blocks
+  CmdP make_dsm(unsigned nsid, unsigned nr, bool deallocate, PrpOpts o = {}) {
+    auto c = new_cmd(0x09);
+    c->dw[1] = nsid;
+    c->dw[10] = nr;
+    c->dw[11] = deallocate ? 4 : 0;
+    size_t len = 16 * (nr + 1);
+    build_prp(*c, len, o);
+    c->wdata.resize(len);
+    for (unsigned r = 0; r <= nr; r++) {
+      uint8_t* e = &c->wdata[16 * r];
+      uint32_t attr = (uint32_t)urand(0, 0xffffffffu), blocks = (uint32_t)urand(1, 256);
+      uint64_t slba = urand(0, 1u << 20);
+      std::memcpy(e, &attr, 4);
+      std::memcpy(e + 4, &blocks, 4);
+      std::memcpy(e + 8, &slba, 8);
+    }
+    for (size_t i = 0; i < len; i++) host.mem.set(c->host_addr(i), c->wdata[i]);
     return c;
   }
 
@@ -696,7 +760,7 @@ class Env {
       unsigned gen = reset_gen;
       co_await until([this, gen] { return top->fw_irq_o || gen != reset_gen; });
       if (gen != reset_gen) continue;
-      uint32_t s = co_await apb.read(F_EVT_STATUS);
+      uint32_t s = co_await apb.read(F_EVT_STATUS) & fw_evt_mask;
       if (!s || gen != reset_gen) {
         co_await cycles(4);
         continue;
@@ -709,6 +773,7 @@ class Env {
         for (;;) {
           uint32_t d = co_await apb.read(F_XFER_DONE);
           if (!(d >> 31)) break;
+          TB_CHECK(!((d >> 30) & 1), "transfer of tag %u done with an error", d & 1023);
           xfer_done.push_back(d);
         }
       }
@@ -725,6 +790,29 @@ class Env {
       if ((s & 1u << EV_RESET_QUIET) && fw_auto_ack_reset) co_await apb.write(F_CTL_ACK, 1);
       if ((s & 1u << EV_SHUTDOWN_QUIET) && fw_auto_ack_shutdown) co_await apb.write(F_CTL_ACK, 2);
     }
+  }
+
+  // One transfer request, once fewer than four are outstanding
+  Task<bool> fw_xfer(unsigned tag, uint64_t addr, size_t offset, size_t len, size_t total, bool h2c) {
+    for (;;) {
+      co_await fw_lock();
+      if (xfer_requested - xfer_done.size() < 4) break;
+      fw_busy = false;
+      co_await until([this] { return xfer_requested - xfer_done.size() < 4; });
+    }
+    co_await apb.write(F_XFER_ADDR_LO, (uint32_t)addr);
+    co_await apb.write(F_XFER_ADDR_HI, (uint32_t)(addr >> 32));
+    co_await apb.write(F_XFER_OFFSET, (uint32_t)offset);
+    co_await apb.write(F_XFER_TOTAL, (uint32_t)total);
+    auto op = apb.push(true, F_XFER_CTRL, tag | (uint32_t)len << 13 | (h2c ? 1u << 31 : 0));
+    co_await until([op = op.get()] { return op->done; });
+    fw_busy = false;
+    if (op->err) {
+      fail("XFER_CTRL of tag %u offset %zu length %zu refused", tag, offset, len);
+      co_return false;
+    }
+    xfer_requested++;
+    co_return true;
   }
 
   Task<> fw_lock() {
@@ -758,8 +846,34 @@ class Env {
         co_await apb.write(F_XFER_ADDR_LO, (uint32_t)src);
         co_await apb.write(F_XFER_ADDR_HI, (uint32_t)(src >> 32));
         co_await apb.write(F_XFER_OFFSET, 0);
+        co_await apb.write(F_XFER_TOTAL, 4096);
         co_await apb.write(F_XFER_CTRL, tag | 4096u << 13);
+        xfer_requested++;
         fw_busy = false;
+        co_await fw_complete(tag, ST_OK, 0);
+        break;
+      }
+      case 0x02:
+      case 0x11: {
+        // Get Log Page and Firmware Image Download move their data in several
+        // transfer requests, and the completion is queued right behind the
+        // last one
+        bool h2c = opc == 0x11;
+        size_t len = h2c ? 4ull * ((dw[10] & 0xffffu) + 1) : 4ull * ((dw[10] >> 16 | (dw[11] & 0xffff) << 16) + 1);
+        uint64_t base = FW_SCRATCH + 0x1000000ull + 0x100000ull * (tag % 16);
+        if (!h2c)
+          for (size_t i = 0; i < len; i++) buf.mem.set(base + i, FwPolicy::log_byte(dw[10] & 0xff, i));
+        size_t at = 0;
+        for (unsigned k = 0; at < len; k++) {
+          size_t piece = std::min<size_t>(FwPolicy::PIECES[k % std::size(FwPolicy::PIECES)], 4096 - at % 4096);
+          piece = std::min(piece, len - at);
+          if (!co_await fw_xfer(tag, base + at, at, piece, len, h2c)) co_return;
+          at += piece;
+        }
+        if (h2c) {
+          fw_image_base = base;
+          fw_image_len = len;
+        }
         co_await fw_complete(tag, ST_OK, 0);
         break;
       }
@@ -868,6 +982,7 @@ class Env {
                  s.rung_tail);
       }
       s.last_sqe_ar = now;
+      if (on_sqe_read) on_sqe_read(q, n, now);
       if (s.db_waiting) {
         s.db_latency.push_back(now - s.db_cycle);
         s.db_waiting = false;
@@ -928,30 +1043,41 @@ class Env {
   void on_be_desc(const BeDesc& d) {
     progress++;
     // Find the command by namespace and block range, since a tag can be
-    // reused before the CQE of its previous command is seen on the bus
-    CmdP c;
+    // reused before the CQE of its previous command is seen on the bus.
+    // Flushes of one namespace cannot be told apart, so any without a
+    // descriptor will do. A DSM is found by its range list in the slot.
+    CmdP c, near;
     for (unsigned q = 1; q < NUM_QUEUES && !c; q++)
       for (auto& [cid, x] : sq[q].out) {
         unsigned opc = x->opcode();
-        if ((opc == 0x00) != (d.op == BE_FLUSH)) continue;
-        // Flushes of one namespace cannot be told apart, so any will do
-        if (opc == 0x00) {
-          if (d.op == BE_FLUSH && (x->dw[1] - 1 == d.ns || x->dw[1] == 0xffffffffu)) {
-            c = x;
-            break;
-          }
-          continue;
+        bool all = x->dw[1] == 0xffffffffu;
+        bool hit = false;
+        if (d.op == BE_FLUSH) {
+          hit = opc == 0x00 && all == d.all_ns && (all || x->dw[1] - 1 == d.ns);
+          if (hit && !near) near = x;
+          hit = hit && !x->descs;
+        } else if (d.op == BE_DSM) {
+          hit = opc == 0x09 && !x->descs && x->dw[1] - 1 == d.ns;
+          if (hit && !near) near = x;
+          hit = hit && dsm_matches(*x, d);
+        } else {
+          hit = opc != 0x00 && opc != 0x09 && x->dw[1] - 1 == d.ns && d.lba >= x->slba() &&
+                d.lba <= x->slba() + x->nlb();
         }
-        if (x->dw[1] - 1 == d.ns && d.lba >= x->slba() && d.lba <= x->slba() + x->nlb()) {
+        if (hit) {
           c = x;
           break;
         }
       }
+    // A DSM whose fields are wrong is still reported against one of its kind
+    bool flush_spare = !c && near && d.op == BE_FLUSH;
+    if (!c) c = near;
     if (!c) {
-      fail("back-end descriptor op %u tag %u ns %u lba %" PRIu64 " matches no outstanding command", d.op, d.tag,
-           d.ns + 1, d.lba);
+      fail("back-end descriptor op %u tag %u all_ns %u ns %u lba %" PRIu64 " nlb %u matches no outstanding command",
+           d.op, d.tag, d.all_ns, d.ns + 1, d.lba, d.nlb);
       return;
     }
+    c->descs++;
     tag_cmd_[d.tag] = c;
     unsigned opc = c->opcode();
     unsigned want_op = opc == 0x02   ? BE_READ
@@ -960,6 +1086,7 @@ class Env {
                        : opc == 0x08 ? BE_WZ
                                      : BE_DSM;
     TB_CHECK(d.op == want_op, "descriptor op %u for opcode %02x", d.op, opc);
+    if (d.op != BE_FLUSH) TB_CHECK(!d.all_ns, "descriptor op %u of CID %u has all_ns set", d.op, c->cid);
     if (d.op == BE_READ || d.op == BE_WRITE) {
       unsigned bs = ns[d.ns].bs(), per = 4096 / bs;
       uint64_t lba = c->slba() + (uint64_t)d.chunk * per;
@@ -968,9 +1095,35 @@ class Env {
       TB_CHECK(d.lba == lba && d.nlb == nlb, "chunk %u of CID %u: lba %" PRIu64 " nlb %u, expected %" PRIu64 " nlb %u",
                d.chunk, c->cid, d.lba, d.nlb, lba, nlb);
       TB_CHECK(d.fua == ((c->dw[12] >> 30) & 1), "descriptor FUA %u", d.fua);
-    } else if (d.op == BE_WZ) {
-      TB_CHECK(d.lba == c->slba() && d.nlb == c->nlb(), "write zeroes descriptor lba %" PRIu64 " nlb %u", d.lba, d.nlb);
+      if (d.op == BE_READ) read_slot_owner[d.slot] = c;
+      return;
     }
+    TB_CHECK(d.chunk == 0 && (c->descs == 1 || flush_spare),
+             "CID %u opcode %02x: descriptor %u with chunk %u, expected one with chunk 0", c->cid, opc, c->descs,
+             d.chunk);
+    if (d.op == BE_WZ) {
+      TB_CHECK(d.lba == c->slba() && d.nlb == c->nlb(), "write zeroes descriptor lba %" PRIu64 " nlb %u", d.lba, d.nlb);
+      TB_CHECK(d.fua == ((c->dw[12] >> 30) & 1), "write zeroes descriptor FUA %u", d.fua);
+    } else if (d.op == BE_DSM) {
+      unsigned nr = c->dw[10] & 0xff, ad = (c->dw[11] >> 2) & 1;
+      TB_CHECK(d.nlb == nr && d.fua == ad, "DSM descriptor nlb %u fua %u, expected NR %u AD %u", d.nlb, d.fua, nr, ad);
+      // The range list is in the slot before the descriptor goes out
+      uint64_t at = SLOT_BASE + 4096ull * d.slot;
+      for (size_t i = 0; i < c->wdata.size(); i++)
+        if (buf.mem.get(at + i) != c->wdata[i]) {
+          fail("DSM CID %u range list byte %zu in slot %u is %02x, expected %02x", c->cid, i, d.slot,
+               buf.mem.get(at + i), c->wdata[i]);
+          break;
+        }
+    }
+  }
+
+  bool dsm_matches(const Cmd& c, const BeDesc& d) const {
+    if (d.nlb != (c.dw[10] & 0xff) || d.fua != ((c.dw[11] >> 2) & 1)) return false;
+    uint64_t at = SLOT_BASE + 4096ull * d.slot;
+    for (size_t i = 0; i < c.wdata.size(); i++)
+      if (buf.mem.get(at + i) != c.wdata[i]) return false;
+    return true;
   }
 
   void on_host_write(const HostWrite& w) {
@@ -994,11 +1147,16 @@ class Env {
       TB_CHECK(!msix_masked[v], "MSI-X message for masked vector %u", v);
       TB_CHECK(top->msix_en_i && !top->msix_fmask_i, "MSI-X message while MSI-X is disabled or masked");
       TB_CHECK(msix_pending_cqe[v] > 0 || msix_held[v], "MSI-X message for vector %u with no CQE before it", v);
-      if (msix_pending_cqe[v])
-        msix_pending_cqe[v]--;
-      else
+      if (coalescing) {
+        msix_pending_cqe[v] = 0;
         msix_held[v] = false;
+      } else if (msix_pending_cqe[v]) {
+        msix_pending_cqe[v]--;
+      } else {
+        msix_held[v] = false;
+      }
       msix_count[v]++;
+      if (on_msix) on_msix(v, w.aw_cycle);
       return;
     }
     int q = cq_of_addr(a0);
@@ -1048,7 +1206,9 @@ class Env {
     h.posted++;
     // Messages held back by a mask collapse into one pending bit
     if (h.ien) {
-      if (msix_masked[h.vector] || !top->msix_en_i || top->msix_fmask_i)
+      if (coalescing)
+        msix_pending_cqe[h.vector]++;
+      else if (msix_masked[h.vector] || !top->msix_en_i || top->msix_fmask_i)
         msix_held[h.vector] = true;
       else
         msix_pending_cqe[h.vector]++;
@@ -1067,6 +1227,7 @@ class Env {
     s.last_sqhd = sqhd;
     s.head = sqhd;
     c->status = status & 0x7ff;
+    c->dnr = (status >> 14) & 1;
     c->dw0 = dw0;
     c->sqhd = sqhd;
     c->completed = now;
@@ -1075,6 +1236,17 @@ class Env {
       TB_CHECK(c->status == c->exp_status, "SQ %u CID %u opcode %02x status %03x, expected %03x", sqid, cid,
                c->opcode(), c->status, c->exp_status);
     if (c->check_dw0) TB_CHECK(dw0 == c->exp_dw0, "SQ %u CID %u DW0 %08x, expected %08x", sqid, cid, dw0, c->exp_dw0);
+    if (on_cqe_seen) on_cqe_seen(q, *c, aw_cycle);
+    // A flush done before its descriptor was matched takes that descriptor
+    // from a twin that got it
+    if (c->opcode() == 0x00 && !c->descs)
+      for (unsigned k = 1; k < NUM_QUEUES && !c->descs; k++)
+        for (auto& [id, y] : sq[k].out)
+          if (y != c && y->opcode() == 0x00 && y->descs && y->dw[1] == c->dw[1]) {
+            y->descs--;
+            c->descs++;
+            break;
+          }
 
     // Data must be in place before the CQE, since writes post in order
     if (c->status == ST_OK && c->c2h && !c->expect.empty()) {
@@ -1165,6 +1337,7 @@ class Env {
   uint64_t last_progress_ = 0, last_progress_cycle_ = 0;
   int design_errors_ = 0;
   uint64_t reset_end_ = 0;
+  std::set<std::string> reset_outputs_seen_;
   std::set<uint64_t> used_pages_;
   std::map<uint64_t, CmdP> page_owner_;
   std::map<unsigned, CmdP> tag_cmd_;

@@ -64,6 +64,7 @@ class HostAxi {
   std::function<void(const HostRead&)> on_rdone;
   std::function<void(const HostWrite&)> on_write;
   unsigned bresp_err_next = 0;
+  unsigned stray_r = 0, stray_b = 0;  // responses to send with nothing outstanding
 
   // Figures
   uint64_t r_beats = 0, r_payload_beats = 0, w_beats = 0, w_payload_beats = 0;
@@ -83,8 +84,9 @@ class HostAxi {
     rq_.clear();
     awq_.clear();
     bq_.clear();
-    r_valid_ = false;
-    b_valid_ = false;
+    r_valid_ = r_stray_ = false;
+    b_valid_ = b_stray_ = false;
+    stray_r = stray_b = 0;
     ar_hold_.reset();
     aw_hold_.reset();
     w_hold_.reset();
@@ -129,7 +131,10 @@ class HostAxi {
     }
 
     // R
-    if (r_valid_ && t->m_host_rready_o) {
+    if (r_valid_ && t->m_host_rready_o && r_stray_) {
+      r_valid_ = r_stray_ = false;
+      stray_r--;
+    } else if (r_valid_ && t->m_host_rready_o) {
       auto& q = rq_[r_id_];
       HostRead& r = q.front();
       r_beats++;
@@ -179,7 +184,10 @@ class HostAxi {
     }
 
     // B
-    if (b_valid_ && t->m_host_bready_o) {
+    if (b_valid_ && t->m_host_bready_o && b_stray_) {
+      b_valid_ = b_stray_ = false;
+      stray_b--;
+    } else if (b_valid_ && t->m_host_bready_o) {
       b_valid_ = false;
       bq_.pop_front();
     }
@@ -195,6 +203,7 @@ class HostAxi {
     t->m_host_awready_i = ready_aw_;
     t->m_host_wready_i = ready_w_;
 
+    if (!r_valid_ && stray_r) pick_stray();
     if (!r_valid_ && !chance(bp)) pick_beat(now);
     t->m_host_rvalid_i = r_valid_;
     if (r_valid_) {
@@ -205,13 +214,26 @@ class HostAxi {
       t->m_host_ruser_i = r_user_;
     }
 
+    if (!b_valid_ && stray_b && bq_.empty() && awq_.empty() && !t->m_host_awvalid_o) b_valid_ = b_stray_ = true;
     if (!b_valid_ && !bq_.empty() && bq_.front().first <= now && !chance(bp)) b_valid_ = true;
     t->m_host_bvalid_i = b_valid_;
     t->m_host_bid_i = 0;
-    t->m_host_bresp_i = b_valid_ ? bq_.front().second : 0;
+    t->m_host_bresp_i = b_valid_ && !b_stray_ ? bq_.front().second : 0;
   }
 
  private:
+  // One beat on the highest ID with no read outstanding and none being asked for
+  void pick_stray() {
+    if (!rq_.empty() || top->m_host_arvalid_o) return;
+    r_id_ = 63;
+    r_beat_.fill(0xa5);
+    r_last_ = true;
+    r_resp_ = 0;
+    r_user_ = false;
+    r_payload_ = false;
+    r_valid_ = r_stray_ = true;
+  }
+
   void pick_beat(uint64_t now) {
     std::vector<unsigned> ready;
     for (auto& [id, q] : rq_)
@@ -265,6 +287,7 @@ class HostAxi {
   unsigned r_id_ = 0, r_resp_ = 0;
   Beat r_beat_{};
   bool b_valid_ = false;
+  bool r_stray_ = false, b_stray_ = false;
   HoldCheck<std::tuple<uint64_t, uint64_t, uint64_t, uint64_t, uint64_t>> ar_hold_{"host AR"}, aw_hold_{"host AW"};
   HoldCheck<std::tuple<Beat, uint64_t, uint64_t>> w_hold_{"host W"};
 };

@@ -16,7 +16,7 @@ class BufAxi {
   SparseMem mem;
   unsigned lat_min = 2, lat_max = 40;
   double bp = 0.0;
-  std::function<bool(uint64_t addr)> inject_err;
+  std::function<bool(uint64_t addr, bool write)> inject_err;
   uint64_t reads = 0, writes = 0;
 
   explicit BufAxi(Vtn_top* t) : top(t) {}
@@ -48,7 +48,7 @@ class BufAxi {
     if (t->m_buf_arvalid_o && ready_ar_) {
       Burst b{(unsigned)t->m_buf_arid_o, t->m_buf_araddr_o, (unsigned)t->m_buf_arlen_o, now + urand(lat_min, lat_max)};
       check_burst("AR", b, t->m_buf_arsize_o, t->m_buf_arburst_o);
-      b.err = inject_err && inject_err(b.addr);
+      b.err = inject_err && inject_err(b.addr, false);
       auto& q = rq_[b.id];
       if (!q.empty() && q.back().due > b.due) b.due = q.back().due;
       q.push_back(b);
@@ -65,7 +65,7 @@ class BufAxi {
     if (t->m_buf_awvalid_o && ready_aw_) {
       Burst b{(unsigned)t->m_buf_awid_o, t->m_buf_awaddr_o, (unsigned)t->m_buf_awlen_o, 0};
       check_burst("AW", b, t->m_buf_awsize_o, t->m_buf_awburst_o);
-      b.err = inject_err && inject_err(b.addr);
+      b.err = inject_err && inject_err(b.addr, true);
       awq_.push_back(b);
       writes++;
     }

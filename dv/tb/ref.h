@@ -55,9 +55,11 @@ struct Cmd {
   bool done = false;
   bool dropped = false;
   unsigned status = 0;
+  bool dnr = false;
   uint32_t dw0 = 0;
   unsigned sqhd = 0;
   uint64_t submitted = 0, completed = 0;
+  unsigned descs = 0;  // back-end descriptors seen
   std::function<void(Cmd&)> on_done;
 
   unsigned opcode() const { return dw[0] & 0xff; }
@@ -83,6 +85,10 @@ struct RefQueue {
 struct FwPolicy {
   static constexpr uint32_t NUM_QUEUES_DW0 = 127u << 16 | 127u;
   static uint8_t identify_byte(unsigned cns, unsigned i) { return (uint8_t)(i * 7 + cns * 13 + (i >> 8)); }
+  static uint8_t log_byte(unsigned lid, unsigned i) { return (uint8_t)(i * 11 + lid * 5 + (i >> 9)); }
+  // Sizes of the transfer requests firmware splits its data into, clipped
+  // at every 4 KiB of transfer offset
+  static constexpr unsigned PIECES[] = {1024, 3072, 512, 2560, 4096, 1536, 2048, 4};
 };
 
 class Ref {
@@ -110,7 +116,9 @@ class Ref {
   }
   bool block_known(unsigned n, uint64_t lba) const { return !unknown_.count({n, lba}); }
 
-  // Status an I/O command must complete with, from the command checks
+  // Status an I/O command must complete with. Decode checks come first, in
+  // the order the status section of the specification gives, then what the
+  // PRP walk, the back end and the host reads find.
   unsigned io_status(const Cmd& c) const {
     unsigned opc = c.opcode();
     unsigned fuse = (c.dw[0] >> 8) & 3;
@@ -121,15 +129,16 @@ class Ref {
     if (opc == 0x00 && nsid == 0xffffffffu) return ST_OK;
     if (nsid < 1 || nsid > 32 || !ns[nsid - 1].active) return ST_INVALID_NS;
     const NsCfg& n = ns[nsid - 1];
-    if (opc == 0x01 || opc == 0x02 || opc == 0x08) {
-      if (c.slba() + c.nlb() + 1 > n.size || c.slba() + c.nlb() + 1 < c.slba()) return ST_LBA_RANGE;
-    }
     if (opc == 0x01 || opc == 0x02) {
       if ((uint64_t)(c.nlb() + 1) * n.bs() > MAX_XFER) return ST_INVALID_FIELD;
     }
     if (opc == 0x01 || opc == 0x02 || opc == 0x09) {
-      if ((c.prp1() & 3) || c.list_entry_offset) return ST_PRP_OFFSET;
+      if (c.prp1() & 3) return ST_PRP_OFFSET;
     }
+    if (opc == 0x01 || opc == 0x02 || opc == 0x08) {
+      if (c.slba() + c.nlb() + 1 > n.size || c.slba() + c.nlb() + 1 < c.slba()) return ST_LBA_RANGE;
+    }
+    if (c.list_entry_offset) return ST_PRP_OFFSET;
     if (opc == 0x01 || opc == 0x02 || opc == 0x08) {
       if (media_err)
         for (uint64_t l = c.slba(); l <= c.slba() + c.nlb(); l++)
@@ -164,7 +173,7 @@ class Ref {
     unsigned opc = c.opcode();
     if (c.exp_status != ST_OK && c.dw[1] >= 1 && c.dw[1] <= 32 && (opc == 0x01 || opc == 0x08)) {
       // A failed write leaves its blocks undefined
-      if (c.exp_status == ST_DATA_XFER || c.exp_status == ST_MEDIA || c.any_status)
+      if (c.exp_status == ST_DATA_XFER || c.exp_status == ST_MEDIA || c.exp_status == ST_INTERNAL || c.any_status)
         for (uint64_t l = c.slba(); l <= c.slba() + c.nlb(); l++) mark_unknown(c.dw[1] - 1, l);
       return;
     }
@@ -189,23 +198,28 @@ class Ref {
       for (uint64_t l = c.slba(); l <= c.slba() + c.nlb() && l < c.slba() + 4096; l++) mark_unknown(c.dw[1] - 1, l);
   }
 
-  // Queue creation done in hardware
+  // Queue creation done in hardware: field checks, then the queue tables
   unsigned create_cq_status(const Cmd& c) const {
     unsigned qid = c.dw[10] & 0xffff, qsize = c.dw[10] >> 16;
     unsigned pc = c.dw[11] & 1, iv = c.dw[11] >> 16;
-    if (qid == 0 || qid >= NUM_QUEUES || cq[qid].exists) return ST_INVALID_QID;
+    if (c.dw[0] & 0xc300) return ST_INVALID_FIELD;
+    if (qid == 0 || qid >= NUM_QUEUES) return ST_INVALID_QID;
     if (qsize == 0) return ST_INVALID_QSIZE;
+    if (!pc || (c.prp1() & 4095)) return ST_INVALID_FIELD;
     if (iv >= NUM_QUEUES) return ST_INVALID_VECTOR;
-    if (!pc) return ST_INVALID_FIELD;
+    if (cq[qid].exists) return ST_INVALID_QID;
     return ST_OK;
   }
   unsigned create_sq_status(const Cmd& c) const {
     unsigned qid = c.dw[10] & 0xffff, qsize = c.dw[10] >> 16;
     unsigned pc = c.dw[11] & 1, cqid = c.dw[11] >> 16;
-    if (qid == 0 || qid >= NUM_QUEUES || sq[qid].exists) return ST_INVALID_QID;
+    if (c.dw[0] & 0xc300) return ST_INVALID_FIELD;
+    if (qid == 0 || qid >= NUM_QUEUES) return ST_INVALID_QID;
+    if (cqid == 0 || cqid >= NUM_QUEUES) return ST_CQ_INVALID;
     if (qsize == 0) return ST_INVALID_QSIZE;
-    if (!pc) return ST_INVALID_FIELD;
-    if (cqid == 0 || cqid >= NUM_QUEUES || !cq[cqid].exists) return ST_CQ_INVALID;
+    if (!pc || (c.prp1() & 4095)) return ST_INVALID_FIELD;
+    if (sq[qid].exists) return ST_INVALID_QID;
+    if (!cq[cqid].exists) return ST_CQ_INVALID;
     return ST_OK;
   }
 
@@ -233,6 +247,15 @@ class Ref {
         c.expect.resize(c.len);
         c.expect_known.assign(c.len, true);
         for (size_t i = 0; i < c.len; i++) c.expect[i] = FwPolicy::identify_byte(c.dw[10] & 0xff, i);
+        break;
+      case 0x02:
+        c.exp_status = ST_OK;
+        c.expect.resize(c.len);
+        c.expect_known.assign(c.len, true);
+        for (size_t i = 0; i < c.len; i++) c.expect[i] = FwPolicy::log_byte(c.dw[10] & 0xff, i);
+        break;
+      case 0x11:
+        c.exp_status = ST_OK;
         break;
       case 0x09:
       case 0x0a:

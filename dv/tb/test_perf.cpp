@@ -79,6 +79,44 @@ TB_TEST(perf_rand_512) {
   co_await env.drain();
 }
 
+// Depth-24 mixed reads and writes of 1 to 64 blocks. Reads load the host W
+// channel and writes the R channel, so at 32 bytes a cycle each way the
+// command rate is bounded by 2 * 32 * cycles / mean command size.
+TB_TEST(perf_mixed_depth24) {
+  if (!co_await bringup(env, 2, 64)) co_return;
+  Traffic t;
+  t.queues = {1, 2};
+  t.depth = 24;
+  t.count = 100000;
+  t.min_blocks = 1;
+  t.max_blocks = 64;
+  auto tr = start_traffic(env, t, 1ull << 23);
+  co_await cycles(6000);
+  unsigned early = tr->done;
+
+  co_await until([tr = tr.get()] { return tr->done >= 48; });
+  env.reset_figures();
+  uint64_t t0 = env.now;
+  unsigned n0 = tr->done;
+  co_await cycles(40000);
+  uint64_t span = env.now - t0;
+  unsigned n = tr->done - n0;
+  double bytes = 0;
+  for (auto& c : tr->cmds)
+    if (c->done && c->completed > t0) bytes += c->len;
+  double mean = n ? bytes / n : 0;
+  double rate = 10000.0 * n / span, bound = mean > 0 ? 10000.0 * 2 * 32 / mean : 0;
+  std::printf("FIGURE mixed_depth24 %.1f commands per 10000 cycles (first 6000 cycles: %u), mean %.0f bytes, "
+              "bandwidth bound %.1f, host R payload %.3f W payload %.3f beats per cycle\n",
+              rate, early, mean, bound, (double)env.host.r_payload_beats / env.clock_cycles,
+              (double)env.host.w_payload_beats / env.clock_cycles);
+  TB_CHECK(n > 0 && rate >= 0.5 * bound, "mixed depth-24 traffic completes %.1f commands per 10000 cycles, bound %.1f", rate,
+           bound);
+  tr->stop = true;
+  co_await until([tr = tr.get()] { return tr->inflight == 0; });
+  co_await env.drain();
+}
+
 TB_TEST(review_rr_fairness) {
   if (!co_await many_queues(env, 64, 64)) co_return;
   // Doorbells held until every queue is loaded, so all start backlogged

@@ -1,0 +1,190 @@
+// Interrupt coalescing and MSI-X side-band masks
+#include "tests.h"
+
+namespace tb {
+
+// Coalescing settings of one phase
+struct CoalCfg {
+  unsigned thr = 0, time = 0, tick = 48000;
+  uint32_t disabled = 0;  // VEC_CD bits of vectors 0 to 31
+};
+
+// CQE and message cycles per vector, as seen on the host AW channel
+struct IrqLog {
+  std::map<unsigned, std::vector<uint64_t>> cqe, msg;
+};
+
+static void watch_irq(Env& env, std::shared_ptr<IrqLog> log) {
+  env.coalescing = true;
+  env.on_cqe_seen = [&env, log](unsigned q, const Cmd&, uint64_t aw) {
+    if (env.cq[q].ien) log->cqe[env.cq[q].vector].push_back(aw);
+  };
+  env.on_msix = [log](unsigned v, uint64_t aw) { log->msg[v].push_back(aw); };
+}
+
+// Replays the CQEs of one vector through the coalescing rule and matches the
+// messages against the windows it gives. A test keeps its CQE bursts well
+// inside or well outside a timer window, so no CQE races an expiry.
+static void check_coalescing(IrqLog& log, unsigned v, const CoalCfg& cfg, const char* phase) {
+  const uint64_t at_once = 200, slack = 16;
+  std::vector<std::pair<uint64_t, uint64_t>> want;
+  unsigned count = 0;
+  uint64_t first = 0;
+  bool no_delay = v == 0 || ((cfg.disabled >> v) & 1) || cfg.time == 0;
+  auto timer = [&] {
+    want.push_back({first + (uint64_t)(cfg.time - 1) * cfg.tick + 1 - slack,
+                    first + (uint64_t)cfg.time * cfg.tick + 130 + slack});
+    count = 0;
+  };
+  for (uint64_t t : log.cqe[v]) {
+    if (count && t > first + (uint64_t)cfg.time * cfg.tick + 130) timer();
+    if (no_delay) {
+      want.push_back({t + 1, t + at_once});
+      continue;
+    }
+    if (!count++) first = t;
+    if (count > cfg.thr) {
+      want.push_back({t + 1, t + at_once});
+      count = 0;
+    }
+  }
+  if (count) timer();
+  auto& got = log.msg[v];
+  TB_CHECK(got.size() == want.size(), "%s: vector %u sent %zu messages for %zu CQEs, expected %zu", phase, v,
+           got.size(), log.cqe[v].size(), want.size());
+  for (size_t i = 0; i < std::min(got.size(), want.size()); i++)
+    TB_CHECK(got[i] >= want[i].first && got[i] <= want[i].second,
+             "%s: vector %u message %zu at %" PRIu64 ", expected from %" PRIu64 " to %" PRIu64, phase, v, i, got[i],
+             want[i].first, want[i].second);
+  std::printf("FIGURE coalescing %s: vector %u, %zu CQEs, %zu messages\n", phase, v, log.cqe[v].size(), got.size());
+  log.cqe[v].clear();
+  got.clear();
+}
+
+static Task<> set_coalescing(Env& env, const CoalCfg& cfg) {
+  co_await env.apb.write(F_VEC_CD, cfg.disabled);
+  co_await env.apb.write(F_COAL_TICK, cfg.tick);
+  co_await env.apb.write(F_COAL, cfg.thr | cfg.time << 8);
+}
+
+// A burst of one-block reads on one SQ, all completed
+static Task<> read_burst(Env& env, unsigned q, unsigned n, uint64_t lba) {
+  std::vector<CmdP> cmds;
+  for (unsigned i = 0; i < n; i++) cmds.push_back(env.submit(q, env.make_rw(false, 1, lba + 8 * i, 0)));
+  for (auto& c : cmds) co_await env.wait_done(c);
+}
+
+TB_TEST(coal_threshold_time) {
+  if (!co_await bringup(env, 2, 64)) co_return;
+  co_await cycles(300);
+  auto log = std::make_shared<IrqLog>();
+  watch_irq(env, log);
+
+  // Threshold of four with a long timer
+  CoalCfg cfg;
+  cfg.thr = 3;
+  cfg.time = 20;
+  cfg.tick = 200;
+  cfg.disabled = 1u << 2;
+  co_await set_coalescing(env, cfg);
+  for (unsigned n : {4u, 8u, 6u}) {
+    co_await read_burst(env, 1, n, 64 * n);
+    co_await cycles(cfg.time * cfg.tick + 500);
+  }
+  check_coalescing(*log, 1, cfg, "threshold 4");
+
+  // Admin vector and a vector with its disable bit set fire on every CQE
+  for (int i = 0; i < 5; i++) {
+    auto c = env.new_cmd(0x0a);
+    c->dw[10] = 0x07;
+    co_await env.run_admin(c);
+  }
+  co_await read_burst(env, 2, 5, 4096);
+  co_await cycles(500);
+  check_coalescing(*log, 0, cfg, "admin vector");
+  check_coalescing(*log, 2, cfg, "VEC_CD set");
+
+  // Timer alone: two CQEs, one message inside the window
+  cfg.time = 5;
+  co_await set_coalescing(env, cfg);
+  for (int round = 0; round < 3; round++) {
+    co_await read_burst(env, 1, 2, 8192 + 64 * round);
+    co_await cycles(cfg.time * cfg.tick + 500);
+  }
+  check_coalescing(*log, 1, cfg, "time 5 ticks of 200");
+
+  // THR 0 fires on every CQE, and TIME 0 asks for no delay
+  cfg.thr = 0;
+  co_await set_coalescing(env, cfg);
+  co_await read_burst(env, 1, 3, 12288);
+  co_await cycles(cfg.time * cfg.tick + 500);
+  check_coalescing(*log, 1, cfg, "threshold 0");
+  cfg.thr = 7;
+  cfg.time = 0;
+  co_await set_coalescing(env, cfg);
+  co_await read_burst(env, 1, 5, 16384);
+  co_await cycles(500);
+  check_coalescing(*log, 1, cfg, "time 0");
+  check_coalescing(*log, 0, cfg, "admin vector");
+  co_await env.drain();
+}
+
+static Task<bool> pba_bit(Env& env, unsigned v) {
+  uint32_t w = co_await env.bar.read(0x3000 + 4 * (v / 32));
+  co_return (w >> (v % 32)) & 1;
+}
+
+// Waits out a quiet period and returns the messages vector v sent in it
+static Task<uint64_t> messages_in(Env& env, unsigned v, uint64_t span) {
+  uint64_t before = env.msix_count[v];
+  co_await cycles(span);
+  co_return env.msix_count[v] - before;
+}
+
+TB_TEST(msix_sideband_pending) {
+  if (!co_await bringup(env, 1, 64)) co_return;
+  env.coalescing = true;
+  CoalCfg cfg;
+  cfg.thr = 3;
+  cfg.time = 4;
+  cfg.tick = 250;
+  co_await set_coalescing(env, cfg);
+
+  // Function mask raised while a timer is open, so the expiry is held
+  uint64_t sent = env.msix_count[1];
+  co_await read_burst(env, 1, 2, 0);
+  env.top->msix_fmask_i = 1;
+  co_await cycles(cfg.time * cfg.tick + 600);
+  TB_CHECK(env.msix_count[1] == sent, "message sent under the function mask");
+  TB_CHECK(co_await pba_bit(env, 1), "PBA bit 1 clear after an expiry under the function mask");
+  env.top->msix_fmask_i = 0;
+  uint64_t seen = co_await messages_in(env, 1, 300);
+  TB_CHECK(seen == 1, "function unmask released %llu messages", (unsigned long long)seen);
+  TB_CHECK(!co_await pba_bit(env, 1), "PBA bit 1 still set after the release");
+
+  // MSI-X disabled over two threshold fires and an expiry
+  env.top->msix_en_i = 0;
+  co_await read_burst(env, 1, 10, 256);
+  seen = co_await messages_in(env, 1, cfg.time * cfg.tick + 600);
+  TB_CHECK(seen == 0, "%llu messages sent with MSI-X disabled", (unsigned long long)seen);
+  TB_CHECK(co_await pba_bit(env, 1), "PBA bit 1 clear with messages held by MSI-X Enable");
+  env.top->msix_en_i = 1;
+  seen = co_await messages_in(env, 1, 300);
+  TB_CHECK(seen == 1, "MSI-X enable released %llu messages", (unsigned long long)seen);
+
+  // Vector and function both masked; only the last unmask releases
+  co_await env.bar.write(0x200c + 16, 1);
+  env.top->msix_fmask_i = 1;
+  co_await read_burst(env, 1, 4, 512);
+  co_await cycles(300);
+  env.top->msix_fmask_i = 0;
+  seen = co_await messages_in(env, 1, 300);
+  TB_CHECK(seen == 0, "function unmask released a message of a masked vector");
+  TB_CHECK(co_await pba_bit(env, 1), "PBA bit 1 clear with the vector still masked");
+  co_await env.bar.write(0x200c + 16, 0);
+  seen = co_await messages_in(env, 1, 300);
+  TB_CHECK(seen == 1, "vector unmask released %llu messages", (unsigned long long)seen);
+  co_await env.drain();
+}
+
+}  // namespace tb

@@ -74,20 +74,22 @@ on dmac with the slot address (SLOT_BASE + slot times 4 KiB), and its
 record (tag, chunk, kind, LBA, NLB, FUA) is written into the slot record
 RAM. The rest depends on the kind of chunk:
 
-==================  ==========================================================
-Chunk               After dmac is taken
-==================  ==========================================================
-Read                Descriptor to the back end at once. A good response
-                    sends ``dgo``, and the chunk is done when tn_dma reports
-                    the slot sent.
-Write               Descriptor when tn_dma reports the slot filled. The
-                    chunk is done on the back-end response.
-Dataset Management  Like a write of (NR + 1) x 16 bytes, with one DSM
-                    descriptor (NLB = NR, FUA = AD).
-Flush, Write Zeroes No slot and no PRP request. One descriptor with slot 0.
-Firmware transfer   One chunk with the firmware's buffer address. A
-                    controller-to-host transfer sends ``dgo`` at once.
-==================  ==========================================================
+===================  ==========================================================
+Chunk                After dmac is taken
+===================  ==========================================================
+Read                 Descriptor to the back end at once. A good response
+                     sends ``dgo``, and the chunk is done when tn_dma reports
+                     the slot sent.
+Write                Descriptor when tn_dma reports the slot filled. The
+                     chunk is done on the back-end response.
+Dataset Management   Like a write of (NR + 1) x 16 bytes, with one DSM
+                     descriptor (NLB = NR, FUA = AD).
+Flush, Write Zeroes  No slot and no PRP request. One descriptor with slot 0.
+Firmware transfer    One chunk with the firmware's buffer address. A
+                     controller-to-host transfer sends ``dgo`` at once. The
+                     PRP request carries XFER_TOTAL as the command's total,
+                     while an I/O command sends its length.
+===================  ==========================================================
 
 A descriptor or ``dgo`` from the sequencer is only presented once tn_dma
 has taken the chunk's dmac, so tn_dma never sees a move for a slot it does
@@ -125,7 +127,9 @@ STOP       The command stopped early. Total = chunks dispatched, and the
 When done reaches the total, the completion request (tag, status, DW0 = 0)
 is queued, with ``cpl_note_valid_o`` pulsing when tn_cq takes it. A
 back-end response first passes a two-entry FIFO at the port, so that
-``be_rsp_ready_o`` depends on no input. For a command whose last step is a
+``be_rsp_ready_o`` depends on no input. That ready is also held low until
+the first clock after ``rst_ni`` rises, and ``busy_o`` stays high until
+then so the gated clock gets that edge. For a command whose last step is a
 write response, the completion request is valid three cycles after the
 response handshake. Completion requests from progress,
 decode and the mailbox share ``cpl`` in round robin.
@@ -219,6 +223,8 @@ map. These rules are ours:
   4096, or when four transfers are outstanding. A transfer is outstanding
   from its request until firmware reads its done event, which is what
   MB_STATUS bit 31 shows.
+* XFER_TOTAL keeps its value across requests and is copied into each one
+  when XFER_CTRL is written.
 * CPL_CTRL is refused with PSLVERR when four completions are already
   queued. It also clears the tag's hold mark. A queued completion waits,
   in order, until its tag has no transfer in flight.

@@ -23,26 +23,30 @@ page. It is released with the request's final record, which waits until no
 list read issued for the context is outstanding. So a late list beat can
 never land in a context that already belongs to the next command.
 
-Take ``o`` to be PRP1[11:0] and ``end`` the request's offset plus length.
-The transfer covers pages 0 to ``(o + end - 1) >> 12``. Page 0 is PRP1's
-page and holds ``4096 - o`` bytes. When the last page index is 1, PRP2 is
-the address of page 1. When it is 2 or more, PRP2 points to a PRP list and
-list entry ``k`` (counting from 1) gives page ``k``.
+Take ``o`` to be PRP1[11:0] and ``total`` the command's whole data length
+from the request. Page 0 is PRP1's page and holds ``4096 - o`` bytes, and
+the command covers pages 0 to ``(o + total - 1) >> 12``. When that last page
+index is 1, PRP2 is the address of page 1. When it is 2 or more, PRP2
+points to a PRP list and list entry ``k`` (counting from 1) gives page
+``k``.
 
-=================  =========================================================
-Case               PRP2
-=================  =========================================================
-o + end <= 4096    Not used
-o + end <= 8192    Page pointer. Its offset must be zero.
-o + end > 8192     List pointer. It must be qword aligned and may have any
-                   offset in its page.
-=================  =========================================================
+==================  ========================================================
+Case                PRP2
+==================  ========================================================
+o + total <= 4096   Not used
+o + total <= 8192   Page pointer. Its offset must be zero.
+o + total > 8192    List pointer. It must be qword aligned and may have any
+                    offset in its page.
+==================  ========================================================
 
-Note that tn_prp sees only the request, not the whole command. For an I/O
-command the offset is zero and the length is the whole transfer, so the
-rule above is the NVMe rule. A firmware transfer that covers the first
-8 KiB or less of a longer command would be read with PRP2 as a page
-pointer, so firmware must not split such a command that way.
+The request itself only touches pages ``(o + offset) >> 12`` to ``(o +
+offset + length - 1) >> 12``, and the context keeps that last index for the
+walker. An I/O command has offset 0 and total equal to its length. A
+firmware transfer names a slice of an admin command, so its total is what
+decides page or list. For example, the request for transfer offsets 4096
+to 8191 of a 16 KiB Get Log Page with PRP1 page aligned ends in page 1 but
+still reads list entry 1. A total of 0, or one below the request's offset
+plus length, is replaced by the request's offset plus length.
 
 List walker
 ^^^^^^^^^^^
@@ -69,6 +73,10 @@ fresh page of 512 slots. For example, a 2 MiB write with PRP1 at offset 0x200
 has 513 pages and so 512 list entries. If PRP2 is at offset 0xF00 of its
 page, that page has 32 slots, so it holds entries 1 to 31 and a chain
 pointer. The next page holds the remaining 481 entries and no chain pointer.
+A firmware transfer can end exactly at the last slot of a list page while
+the command goes on, so the context also records whether the command's
+last page lies beyond the request's. In that case the last slot is read as
+a chain pointer, as it would be for the whole command.
 
 Up to 16 list reads can be outstanding. The read table keeps each one's
 context, first entry, starting qword lane, entry count and chain flag, and a

@@ -175,6 +175,8 @@ Offset     Name          Access  Fields
 0x824      CPL_DW0       RW      DW0 of the next completion request
 0x828      CPL_CTRL      WO      Tag [9:0], status [31:17] in the CQE DW3
                                  layout. Writing queues the completion request.
+0x82C      XFER_TOTAL    RW      Whole data length of the command in bytes
+                                 [21:0]. Reset 0.
 0x840+4i   SQE i         RO      Dword i (0 to 15) of the SQE of tag MB_SEL
 =========  ============  ======  ===============================================
 
@@ -182,12 +184,15 @@ A transfer request moves ``length`` bytes between the buffer address and the
 host pages described by the command's PRP1 and PRP2, starting at the given
 offset into the command's data. It must not cross a 4 KiB boundary of
 transfer offset, and the buffer range must not cross a 4 KiB boundary of
-buffer address. PRP2 is taken as a list pointer when the request's offset
-plus length ends beyond the second host page, and as a page pointer
-otherwise. The request does not carry the command's whole length, so a
-request near the start of a command whose data spans more than two host
-pages, with PRP1 not page aligned, is translated wrongly. This is listed as
-a known issue. Each request gets one done event, in request order. A
+buffer address. Firmware writes the command's whole data length to
+XFER_TOTAL before the command's first request, and each request takes the
+value XFER_TOTAL holds when XFER_CTRL is written. PRP2 is taken as a list
+pointer when PRP1's offset in its page plus that total is above 8 KiB, and
+as a page pointer otherwise, as the NVMe rule has it. A total of 0, or one
+below the request's offset plus length, is treated as the request's offset
+plus length. That is only right for commands whose data spans at most two
+host pages, so firmware that leaves XFER_TOTAL at 0 must keep to those.
+Each request gets one done event, in request order. A
 completion request is held until every transfer of its tag is done, then
 completes the command like any other (same CQE path, same ordering). A
 held tag (MB_HOLD) does not count as in flight for idle and shutdown.

@@ -158,6 +158,22 @@ module tn_cmd
   logic  free_valid;
   slot_t free_slot;
 
+  // The back-end response port takes nothing while we are in reset, so its
+  // ready waits for a flag that sets on the first clock after reset. The flag
+  // clocks itself in, because busy_o is high while it is low.
+  logic  run_q;
+  logic  resp_rsp_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
+  assign be_rsp_ready_o = resp_rsp_ready && run_q;
+
   // ------------------------------------------------------------------
   // Command context, one SQE per tag
   // ------------------------------------------------------------------
@@ -370,8 +386,8 @@ module tn_cmd
       .swr_valid_i   (swr_valid),
       .swr_slot_i    (swr_slot),
       .swr_rec_i     (swr_rec),
-      .be_rsp_valid_i(be_rsp_valid_i),
-      .be_rsp_ready_o(be_rsp_ready_o),
+      .be_rsp_valid_i(be_rsp_valid_i && run_q),
+      .be_rsp_ready_o(resp_rsp_ready),
       .be_rsp_i      (be_rsp_i),
       .desc_valid_o  (resp_desc_valid),
       .desc_ready_i  (resp_desc_ready),
@@ -498,7 +514,7 @@ module tn_cmd
   // ------------------------------------------------------------------
   // A slot takes one hit. It opens again once tn_ctl has closed it.
   always_comb begin
-    for (int s = 0; s < ABORT_SLOTS; s++) begin
+    for (int unsigned s = 0; s < ABORT_SLOTS; s++) begin
       abort_open[s] = abort_slots_i[s].valid && !hit_sent_q[s];
     end
   end
@@ -513,7 +529,7 @@ module tn_cmd
     end else if (clr_i) begin
       hit_sent_q <= '0;
     end else begin
-      for (int s = 0; s < ABORT_SLOTS; s++) begin
+      for (int unsigned s = 0; s < ABORT_SLOTS; s++) begin
         if (!abort_slots_i[s].valid) begin
           hit_sent_q[s] <= 1'b0;
         end else if (abort_hit_valid_o && (32'(abort_hit_o.slot) == s)) begin
@@ -552,13 +568,13 @@ module tn_cmd
   // until we have seen its valid drop.
   always_comb begin
     slot_closing = 1'b0;
-    for (int s = 0; s < ABORT_SLOTS; s++) begin
+    for (int unsigned s = 0; s < ABORT_SLOTS; s++) begin
       slot_closing |= hit_sent_q[s] && !abort_slots_i[s].valid;
     end
   end
 
-  assign busy_o = dec_busy || mbox_busy || prep_busy || disp_busy || prog_busy || resp_busy
-      || slot_closing;
+  assign busy_o = !run_q || dec_busy || mbox_busy || prep_busy || disp_busy || prog_busy
+      || resp_busy || slot_closing;
 
   assign idle_o = (be_out_q == '0) && (dma_out_q == '0) && disp_idle && !resp_busy && !prog_busy
       && !cpl_valid_o && !prp_valid_o && !qop_valid_o;

@@ -267,7 +267,7 @@ module tn_cmd_dec
   always_comb begin
     opcode_ok = 1'b1;
     kind = K_READ;
-    case (s1_q.opc)
+    case (io_opc_e'(s1_q.opc))
       OPC_IO_FLUSH:        kind = K_FLUSH;
       OPC_IO_WRITE:        kind = K_WRITE;
       OPC_IO_READ:         kind = K_READ;
@@ -277,7 +277,7 @@ module tn_cmd_dec
     endcase
   end
 
-  assign nsid_in_range = (s1_q.nsid != '0) && (s1_q.nsid <= 32'(NUM_NS));
+  assign nsid_in_range = (s1_q.nsid != '0) && (s1_q.nsid <= NUM_NS);
   assign ns_index = ns_t'(s1_q.nsid[NS_W-1:0] - 1'b1);
   assign ns = ns_i[ns_index];
   assign all_ns = (kind == K_FLUSH) && (s1_q.nsid == '1);
@@ -330,7 +330,7 @@ module tn_cmd_dec
 
   // Only I/O commands fetched before the slot was armed can match
   always_comb begin
-    for (int s = 0; s < ABORT_SLOTS; s++) begin
+    for (int unsigned s = 0; s < ABORT_SLOTS; s++) begin
       match[s] = !admin && abort_open_i[s] && (abort_slots_i[s].sqid == s1_q.sqid)
           && (abort_slots_i[s].cid == s1_q.cid) && seq_before(s1_q.seq, abort_slots_i[s].seq);
     end

@@ -123,7 +123,7 @@ module tn_cmd_disp
   // Abort match, registered from the job at the head
   // ------------------------------------------------------------------
   always_comb begin
-    for (int s = 0; s < ABORT_SLOTS; s++) begin
+    for (int unsigned s = 0; s < ABORT_SLOTS; s++) begin
       match_now[s] = job_valid_i && io_job && abort_open_i[s]
           && (abort_slots_i[s].sqid == job_i.sqid) && (abort_slots_i[s].cid == job_i.cid)
           && seq_before(job_i.seq, abort_slots_i[s].seq);
@@ -172,11 +172,13 @@ module tn_cmd_disp
   end
 
   always_comb begin
+    slot_kind = job_i.h2c ? SK_FW_H2C : SK_FW_C2H;
     case (job_i.kind)
-      K_READ:  slot_kind = SK_READ;
+      K_READ: slot_kind = SK_READ;
       K_WRITE: slot_kind = SK_WRITE;
-      K_DSM:   slot_kind = SK_DSM;
-      default: slot_kind = job_i.h2c ? SK_FW_H2C : SK_FW_C2H;
+      K_DSM: slot_kind = SK_DSM;
+      K_FLUSH, K_WZ, K_FW: ;
+      default: ;
     endcase
   end
 

@@ -67,6 +67,7 @@ module tn_cmd_mbox
   localparam logic [15:0] A_XFER_DONE = 16'h0820;
   localparam logic [15:0] A_CPL_DW0 = 16'h0824;
   localparam logic [15:0] A_CPL_CTRL = 16'h0828;
+  localparam logic [15:0] A_XFER_TOTAL = 16'h082c;
 
   typedef struct packed {
     tag_t        tag;
@@ -96,6 +97,7 @@ module tn_cmd_mbox
   tag_t sel_q;
   logic [BADDR_W-1:0] xfer_addr_q;
   xlen_t xfer_offset_q;
+  xlen_t xfer_total_q;
   logic [31:0] dw0_q;
   logic [ADMIN_TAGS-1:0] held_q;
   logic [XCNT_W-1:0] xfer_out_q;
@@ -174,7 +176,7 @@ module tn_cmd_mbox
         A_MB_SEL: rdata = {22'd0, sel_q};
         A_MB_HOLD: err = write && (ctrl_tag >= TAG_W'(ADMIN_TAGS));
         A_MB_STATUS: begin
-          rdata = {xfer_out_q == XCNT_W'(XFER_MAX), 4'd0, 11'(held_count_o), 5'd0, 11'(mbq_count)};
+          rdata = {xfer_out_q == XCNT_W'(XFER_MAX), 4'd0, held_count_o, 5'd0, 11'(mbq_count)};
         end
         A_XFER_ADDR_LO: rdata = xfer_addr_q[31:0];
         A_XFER_ADDR_HI: rdata = {24'd0, xfer_addr_q[BADDR_W-1:32]};
@@ -188,6 +190,7 @@ module tn_cmd_mbox
           xd_pop = !write && xd_valid;
         end
         A_CPL_DW0: rdata = dw0_q;
+        A_XFER_TOTAL: rdata = {10'd0, xfer_total_q};
         A_CPL_CTRL: begin
           fc_push = write && (ctrl_tag < TAG_W'(ADMIN_TAGS)) && fc_in_ready;
           err = write && !fc_push;
@@ -238,7 +241,7 @@ module tn_cmd_mbox
       sqe_word_q  <= addr[5:2];
     end
     if (sqe_data_q) begin
-      rsp_q.rdata <= ctx_rdata_i[32*sqe_word_q+:32];
+      rsp_q.rdata <= ctx_rdata_i[{sqe_word_q, 5'd0}+:32];
       rsp_q.err   <= 1'b0;
     end
   end
@@ -253,11 +256,11 @@ module tn_cmd_mbox
   // ------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int n = 0; n < NUM_NS; n++) begin
+      for (int unsigned n = 0; n < NUM_NS; n++) begin
         ns_q[n] <= '0;
       end
     end else if (flr_clr_i) begin
-      for (int n = 0; n < NUM_NS; n++) begin
+      for (int unsigned n = 0; n < NUM_NS; n++) begin
         ns_q[n] <= '0;
       end
     end else if (access && write && in_ns) begin
@@ -274,7 +277,7 @@ module tn_cmd_mbox
   end
 
   always_comb begin
-    for (int n = 0; n < NUM_NS; n++) begin
+    for (int unsigned n = 0; n < NUM_NS; n++) begin
       ns_o[n] = ns_q[n];
     end
   end
@@ -287,12 +290,14 @@ module tn_cmd_mbox
       sel_q         <= '0;
       xfer_addr_q   <= '0;
       xfer_offset_q <= '0;
+      xfer_total_q  <= '0;
       dw0_q         <= '0;
       held_q        <= '0;
     end else if (clr_i) begin
       sel_q         <= '0;
       xfer_addr_q   <= '0;
       xfer_offset_q <= '0;
+      xfer_total_q  <= '0;
       dw0_q         <= '0;
       held_q        <= '0;
     end else if (access && write) begin
@@ -306,6 +311,7 @@ module tn_cmd_mbox
         A_XFER_ADDR_LO: xfer_addr_q[31:0] <= wdata;
         A_XFER_ADDR_HI: xfer_addr_q[BADDR_W-1:32] <= wdata[BADDR_W-33:0];
         A_XFER_OFFSET: xfer_offset_q <= {wdata[XLEN_W-1:2], 2'b00};
+        A_XFER_TOTAL: xfer_total_q <= wdata[XLEN_W-1:0];
         A_CPL_DW0: dw0_q <= wdata;
         A_CPL_CTRL: begin
           if (fc_push) begin
@@ -319,7 +325,7 @@ module tn_cmd_mbox
 
   always_comb begin
     held_count_o = '0;
-    for (int t = 0; t < ADMIN_TAGS; t++) begin
+    for (int unsigned t = 0; t < ADMIN_TAGS; t++) begin
       held_count_o = held_count_o + (TAG_W + 1)'(held_q[t]);
     end
   end
@@ -353,7 +359,8 @@ module tn_cmd_mbox
           addr: xfer_addr_q,
           offset: xfer_offset_q,
           len: ctrl_len,
-          h2c: wdata[31]
+          h2c: wdata[31],
+          total: xfer_total_q
       };
 
   tn_fifo #(
@@ -398,17 +405,17 @@ module tn_cmd_mbox
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       xfer_out_q <= '0;
-      for (int t = 0; t < ADMIN_TAGS; t++) begin
+      for (int unsigned t = 0; t < ADMIN_TAGS; t++) begin
         tag_xfers_q[t] <= '0;
       end
     end else if (clr_i) begin
       xfer_out_q <= '0;
-      for (int t = 0; t < ADMIN_TAGS; t++) begin
+      for (int unsigned t = 0; t < ADMIN_TAGS; t++) begin
         tag_xfers_q[t] <= '0;
       end
     end else begin
       xfer_out_q <= xfer_out_q + XCNT_W'(access && xr_push) - XCNT_W'(access && xd_pop);
-      for (int t = 0; t < ADMIN_TAGS; t++) begin
+      for (int unsigned t = 0; t < ADMIN_TAGS; t++) begin
         tag_xfers_q[t] <= tag_xfers_q[t]
             + XCNT_W'(access && xr_push && (ctrl_tag[ADMIN_IDX_W-1:0] == ADMIN_IDX_W'(t)))
             - XCNT_W'(xd_push && (xd_in.tag[ADMIN_IDX_W-1:0] == ADMIN_IDX_W'(t)));
@@ -423,6 +430,7 @@ module tn_cmd_mbox
 
   // The fill level of the completion FIFO is not needed
   /* verilator lint_off PINCONNECTEMPTY */
+  // slang lint_off empty-output-connection
   tn_fifo #(
       .WIDTH($bits(fw_cpl_t)),
       .DEPTH(4)
@@ -438,6 +446,7 @@ module tn_cmd_mbox
       .out_data_o (fc_head),
       .count_o    ()
   );
+  // slang lint_on empty-output-connection
   /* verilator lint_on PINCONNECTEMPTY */
 
   // The head waits for its tag's transfers, so its data is out before its CQE

@@ -40,6 +40,7 @@ package tn_cmd_pkg;
     xlen_t   offset;
     seglen_t len;
     logic    h2c;
+    xlen_t   total;
   } xfer_req_t;
 
   typedef struct packed {

@@ -145,7 +145,7 @@ module tn_cmd_prep
     job_d.buf_addr = read_xfer_q.addr;
     job_d.h2c = read_xfer_q.h2c;
 
-    prp_d = '{tag: job_d.tag, prp1: prp1, prp2: prp2, offset: '0, length: '0};
+    prp_d = '{tag: job_d.tag, prp1: prp1, prp2: prp2, offset: '0, length: '0, total: '0};
     needs_prp_d = 1'b1;
 
     case (job_d.kind)
@@ -157,11 +157,13 @@ module tn_cmd_prep
         job_d.nlb = nlb;
         job_d.fua = ctx_rdata_i[414];
         prp_d.length = read_cmd_q.bs4k ? xlen_t'(blocks) << PAGE_SHIFT : xlen_t'(blocks) << 9;
+        prp_d.total = prp_d.length;
       end
       K_DSM: begin
         job_d.nlb = {8'd0, ranges};
         job_d.fua = ctx_rdata_i[354];
-        prp_d.length = xlen_t'(9'({1'b0, ranges} + 9'd1)) << 4;
+        prp_d.length = (xlen_t'(ranges) + 1'b1) << 4;
+        prp_d.total = prp_d.length;
       end
       K_FLUSH: begin
         needs_prp_d = 1'b0;
@@ -173,10 +175,12 @@ module tn_cmd_prep
         job_d.fua = ctx_rdata_i[414];
         needs_prp_d = 1'b0;
       end
-      default: begin
+      K_FW: begin
         prp_d.offset = read_xfer_q.offset;
         prp_d.length = xlen_t'(read_xfer_q.len);
+        prp_d.total  = read_xfer_q.total;
       end
+      default: ;
     endcase
   end
 

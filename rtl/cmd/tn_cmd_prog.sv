@@ -109,12 +109,13 @@ module tn_cmd_prog
           next.status = stage_op_q.status;
         end
       end
-      default: begin
+      OP_DONE: begin
         next.done = current.done + 1'b1;
         if (status_is_ok(current.status)) begin
           next.status = stage_op_q.status;
         end
       end
+      default: ;
     endcase
   end
 

@@ -5,7 +5,6 @@
 // so a clear takes one cycle and no RAM is walked.
 module tn_cmd_slots
   import tn_pkg::*;
-  import tn_cmd_pkg::*;
 (
     input  logic        clk_i,
     input  logic        rst_ni,
@@ -22,6 +21,7 @@ module tn_cmd_slots
 
   localparam int unsigned CNT_W = $clog2(NUM_SLOTS + 1);
 
+  logic [     31:0] requested;
   logic [CNT_W-1:0] fresh_q;
   logic [CNT_W-1:0] limit;
   logic [CNT_W-1:0] fifo_count;
@@ -30,7 +30,8 @@ module tn_cmd_slots
   slot_t fifo_slot;
 
   // Firmware may program more slots than this build has
-  assign limit = (32'(slot_count_i) > NUM_SLOTS) ? CNT_W'(NUM_SLOTS) : CNT_W'(slot_count_i);
+  assign requested = 32'(slot_count_i);
+  assign limit = (requested > NUM_SLOTS) ? CNT_W'(NUM_SLOTS) : CNT_W'(requested);
   assign fresh_avail = (fresh_q < limit);
 
   assign avail_o = fresh_avail || fifo_valid;

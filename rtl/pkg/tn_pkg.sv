@@ -393,6 +393,7 @@ package tn_pkg;
     haddr_t prp2;
     xlen_t  offset;
     xlen_t  length;
+    xlen_t  total;
   } prp_req_t;
 
   typedef struct packed {

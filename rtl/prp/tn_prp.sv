@@ -85,6 +85,7 @@ module tn_prp
   xend_t end_q[PRP_CTXS];
   kidx_t lastk_q[PRP_CTXS];
   logic [PRP_CTXS-1:0] list_q;
+  logic [PRP_CTXS-1:0] more_q;
 
   // Context control
   logic [PRP_CTXS-1:0] skip_q, skip_d;
@@ -97,6 +98,10 @@ module tn_prp
 
   xend_t in_end;
   logic [END_W:0] in_span;
+  logic in_has_total_q;
+  logic [END_W:0] total_span;
+  kidx_t in_lastk;
+  kidx_t total_lastk;
 
   assign h = head_q[CTX_IDX_W-1:0];
   assign t = tail_q[CTX_IDX_W-1:0];
@@ -105,6 +110,9 @@ module tn_prp
   assign in_end = xend_t'(in_q.offset) + xend_t'(in_q.length);
   assign in_span = (END_W + 1)'(in_q.prp1[PAGE_SHIFT-1:0]) + (END_W + 1)'(in_q.offset)
       + (END_W + 1)'(in_q.length) - 1'b1;
+  assign total_span = (END_W + 1)'(in_q.prp1[PAGE_SHIFT-1:0]) + (END_W + 1)'(in_q.total) - 1'b1;
+  assign in_lastk = kidx_t'(in_span >> PAGE_SHIFT);
+  assign total_lastk = kidx_t'(total_span >> PAGE_SHIFT);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -134,6 +142,7 @@ module tn_prp
   always_ff @(posedge clk_i) begin
     if (prp_valid_i && prp_ready_o) begin
       in_q <= prp_i;
+      in_has_total_q <= (prp_i.total != '0);
     end
     if (alloc) begin
       tag_q[t]   <= in_q.tag;
@@ -141,8 +150,13 @@ module tn_prp
       prp2_q[t]  <= in_q.prp2;
       start_q[t] <= xend_t'(in_q.offset);
       end_q[t]   <= in_end;
-      lastk_q[t] <= kidx_t'(in_span >> PAGE_SHIFT);
-      list_q[t]  <= (in_span >> PAGE_SHIFT) >= 2;
+      lastk_q[t] <= in_lastk;
+
+      // PRP2 is a list when the whole command, not just this request, runs
+      // past the second page. A total of 0 or one short of the request end
+      // falls back to the request end.
+      list_q[t]  <= (in_lastk >= 2) || (in_has_total_q && total_lastk >= 2);
+      more_q[t]  <= in_has_total_q && (total_lastk > in_lastk);
     end
   end
 
@@ -195,6 +209,7 @@ module tn_prp
       .walk_stop_i    (skip_q[w] || halt_q[w] || err_valid_q[w]),
       .walk_prp2_i    (prp2_q[w]),
       .walk_lastk_i   (lastk_q[w]),
+      .walk_more_i    (more_q[w]),
       .walk_err_o     (walk_err),
       .walk_err_k_o   (walk_err_k),
       .ctx_reading_o  (ctx_reading),

@@ -24,6 +24,7 @@ module tn_prp_list
     input  logic                      walk_stop_i,
     input  haddr_t                    walk_prp2_i,
     input  kidx_t                     walk_lastk_i,
+    input  logic                      walk_more_i,
     output logic                      walk_err_o,
     output kidx_t                     walk_err_k_o,
     output logic       [PRP_CTXS-1:0] ctx_reading_o,
@@ -123,7 +124,9 @@ module tn_prp_list
     run_base = (walk_q == head_i) ? need_k_i : kidx_t'(1);
     run_room = (K_W + 1)'(run_base) + (K_W + 1)'(WIN) - (K_W + 1)'(next_k_q);
     run_block = NUM_W'(WIN) - NUM_W'(read_addr_q[8:3]);
-    run_chain_here = remain_q > kidx_t'(slots_q);
+    // The command may go on past this request, in which case a page end we
+    // reach with our own last entry still holds a chain pointer
+    run_chain_here = (remain_q > kidx_t'(slots_q)) || (walk_more_i && remain_q == kidx_t'(slots_q));
     run_data = run_chain_here ? kidx_t'(slots_q) - 1'b1 : remain_q;
     run_natural = run_block;
     if (run_data < kidx_t'(run_natural)) begin

@@ -5,7 +5,7 @@
 #include "Vtn_prp.h"
 #include "tb.h"
 
-static const Layout L_REQ{{"tag", 10}, {"prp1", 64}, {"prp2", 64}, {"offset", 22}, {"length", 22}};
+static const Layout L_REQ{{"tag", 10}, {"prp1", 64}, {"prp2", 64}, {"offset", 22}, {"length", 22}, {"total", 22}};
 static const Layout L_CHUNK{{"tag", 10},       {"seg0_addr", 64}, {"seg0_len", 13}, {"seg1_addr", 64},
                             {"seg1_len", 13},  {"status", 15},    {"last", 1}};
 static const Layout L_HRD{{"addr", 64}, {"len", 4}, {"ctx", 16}};
@@ -257,6 +257,7 @@ struct Bench {
       b.set(L_REQ, "prp2", r.prp2);
       b.set(L_REQ, "offset", r.offset);
       b.set(L_REQ, "length", r.length);
+      b.set(L_REQ, "total", r.offset + r.length);
       to_port(dut->prp_i, b);
     }
 
@@ -618,6 +619,22 @@ static void test_offset_errors(Bench& b) {
   b.run_all();
 }
 
+// PRP2 as a list pointer that is dword but not qword aligned. The walker reads nothing for
+// it, and the record of the first chunk that needs page 1 ends the request with PRP Offset Invalid.
+static void test_list_misaligned(Bench& b) {
+  struct Case {
+    uint32_t o1, pages, list_offset;
+  };
+  for (Case c : {Case{0, 3, 0}, Case{0, 12, 8 * 40}, Case{2048, 6, 4096 - 8 * 2}, Case{4092, 20, 8}}) {
+    Request& r = b.add_request(c.o1, 0, c.pages * 4096 - c.o1, c.list_offset);
+    r.prp2 += 4;
+    r.error_chunk = b.chunk_of_page(r, 1);
+    r.error_exact = true;
+    b.add_request(c.o1, 0, c.pages * 4096 - c.o1, c.list_offset);
+  }
+  b.run_all();
+}
+
 static void test_read_errors(Bench& b) {
   b.read_error_percent = 35;
   for (int i = 0; i < 24; i++)
@@ -787,6 +804,8 @@ int main(int argc, char** argv) {
     test_max_transfer(b);
   } else if (t == "offset_errors") {
     test_offset_errors(b);
+  } else if (t == "list_misaligned") {
+    test_list_misaligned(b);
   } else if (t == "read_errors") {
     test_read_errors(b);
   } else if (t == "skip") {

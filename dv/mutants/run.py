@@ -66,6 +66,74 @@ def sh(cmd, log, timeout):
     return rc, out
 
 
+# The same Verilator options as dv/Makefile, but with the C++ optimization left to
+# OPT_FAST and friends, so a mutant build can run at a lower level.
+TOP_VFLAGS = ["--cc", "--exe", "--top-module", "tn_top", "--assert", "--x-assign", "unique",
+              "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style"]
+
+
+def build_top(rtl, obj, log, args, base=None):
+    """Verilates rtl/tn_top.f into obj and compiles it. Returns the make exit code or None on time-out.
+
+    With base (the obj of an unchanged build), every object whose source came out byte for byte
+    the same is copied from there first, so make compiles only the files the mutant changed.
+    """
+    tb = args.top_tb
+    sources = sorted(f for f in os.listdir(tb) if f.endswith(".cpp"))
+    os.makedirs(obj, exist_ok=True)
+    rc, _ = sh(["verilator"] + TOP_VFLAGS + ["-CFLAGS", f"-std=c++20 -I{tb}", "-Mdir", obj, "-F",
+                                            os.path.join(rtl, "tn_top.f")]
+               + [os.path.join(tb, f) for f in sources] + ["-o", "Vtn_top"], log, args.build_timeout)
+    if rc != 0:
+        return rc
+    make = ["make", "-C", obj, "-f", "Vtn_top.mk", f"-j{args.make_jobs}"]
+    if base:
+        reuse(base, obj)
+    else:
+        # The testbench is compiled once per run, so it gets full optimization
+        rc, _ = sh(make + ["OPT_FAST=-O2"] + [f[:-4] + ".o" for f in sources], log, args.build_timeout)
+        if rc != 0:
+            return rc
+    opt = args.top_opt
+    return sh(make + [f"OPT_FAST={opt}", f"OPT_SLOW={opt}", f"OPT_GLOBAL={opt}"], log, args.build_timeout)[0]
+
+
+def same_file(a, b):
+    if not (os.path.exists(a) and os.path.exists(b)):
+        return False
+    with open(a, "rb") as fa, open(b, "rb") as fb:
+        return fa.read() == fb.read()
+
+
+def reuse(base, obj):
+    """Copies the objects of base that a mutant leaves unchanged into obj.
+
+    Testbench and runtime objects see only the port list in Vtn_top.h. A model object is
+    copied when its source is unchanged and so is every generated header, because a header
+    change (a new member, say) can alter an object whose own source did not change.
+    """
+    if not same_file(os.path.join(base, "Vtn_top.h"), os.path.join(obj, "Vtn_top.h")):
+        return
+    headers = [f for f in os.listdir(obj) if f.endswith(".h")]
+    model = all(same_file(os.path.join(base, f), os.path.join(obj, f)) for f in headers)
+
+    # The copies must be newer than the sources Verilator has just written
+    for suffix in (".gch", ".o"):
+        for f in sorted(os.listdir(base)):
+            if not f.endswith(suffix):
+                continue
+            stem = f[:-len(suffix)]
+            source = os.path.join(obj, stem + ".cpp")
+            if suffix == ".gch":
+                keep = model
+            elif os.path.exists(source):
+                keep = model and same_file(os.path.join(base, stem + ".cpp"), source)
+            else:
+                keep = True
+            if keep:
+                shutil.copy(os.path.join(base, f), os.path.join(obj, f))
+
+
 def run_test(test, rtl, work, args):
     """Builds and runs one test on an rtl copy: 'pass', 'fail', 'build error' or 'time-out'."""
     log = os.path.join(work, "run.log")
@@ -92,14 +160,14 @@ def run_test(test, rtl, work, args):
 
     if parts[0] == "top":
         name, seed = parts[1], parts[2] if len(parts) > 2 else "1"
-        build = os.path.join(work, "top")
-        rc, _ = sh(["make", "-C", os.path.join(ROOT, "dv"), "build", f"BUILD={build}",
-                    f"RTL_F={os.path.join(rtl, 'tn_top.f')}"], log, args.build_timeout)
-        if rc is None:
-            return "time-out"
-        if rc != 0:
-            return "build error"
-        rc, out = sh([os.path.join(build, "obj", "Vtn_top"), "--test", name, "--seed", seed], log,
+        obj = os.path.join(work, "top")
+        if not os.path.exists(os.path.join(obj, "Vtn_top")):
+            rc = build_top(rtl, obj, log, args, args.top_base)
+            if rc is None:
+                return "time-out"
+            if rc != 0:
+                return "build error"
+        rc, out = sh([os.path.join(obj, "Vtn_top"), "--test", name, "--seed", seed], log,
                      args.test_timeout)
         if rc is None:
             return "time-out"
@@ -120,6 +188,9 @@ def fresh_copy(work, source):
 
 
 def baseline(test, args):
+    if test.startswith("top/"):
+        return test, run_test(test, os.path.join(args.build, "top_base", "rtl"),
+                              os.path.join(args.build, "top_base"), args)
     work = os.path.join(args.build, "baseline", test.replace("/", "_"))
     rtl = fresh_copy(work, args.rtl)
     return test, run_test(test, rtl, work, args)
@@ -137,6 +208,31 @@ def mutant(row, args):
     return row, verdict, state, time.time() - start
 
 
+def prove(row, args):
+    """Runs the equivalence proof equiv/<id>.eqy or equiv/<id>.ys on an unchanged and a mutated copy."""
+    work = os.path.join(args.build, "prove", row["id"])
+    gold = fresh_copy(work, args.rtl)
+    os.rename(gold, os.path.join(work, "gold"))
+    gate = os.path.join(work, "gate")
+    shutil.copytree(args.rtl, gate)
+    if apply(row, gate) == "line gone":
+        return "line gone"
+    shutil.copytree(os.path.join(HERE, "equiv"), os.path.join(work, "equiv"))
+    script = os.path.join(work, "equiv", row["id"])
+    if os.path.exists(script + ".eqy"):
+        cmd = ["eqy", "-f", script + ".eqy", "-d", os.path.join(work, "eqy"), "-j", str(os.cpu_count() or 2)]
+    elif os.path.exists(script + ".ys"):
+        cmd = ["yosys", "-q", "-l", os.path.join(work, "yosys.log"), "-s", script + ".ys"]
+    else:
+        return "no proof"
+    try:
+        rc = subprocess.run(cmd, cwd=work, stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT,
+                            timeout=args.build_timeout * 2).returncode
+    except subprocess.TimeoutExpired:
+        return "time-out"
+    return "proved" if rc == 0 else "not proved"
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--table", default=os.path.join(HERE, "mutants.tsv"))
@@ -149,9 +245,14 @@ def main():
     parser.add_argument("-j", "--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 4))
     parser.add_argument("--build-timeout", type=int, default=1800)
     parser.add_argument("--test-timeout", type=int, default=900)
+    parser.add_argument("--prove", action="store_true",
+                        help="run the equivalence proofs in equiv/ for the selected rows instead of tests")
+    parser.add_argument("--top-opt", default="-O0", help="C++ optimization of the top-level model")
     args = parser.parse_args()
     args.build = os.path.abspath(args.build)
     args.rtl = os.path.abspath(args.rtl)
+    args.top_base = None
+    args.top_tb = os.path.join(args.build, "top_base", "tb")
 
     rows = read_table(args.table)
     if not rows:
@@ -173,6 +274,30 @@ def main():
         print("no rows selected")
         return 2
 
+    if args.prove:
+        bad = 0
+        for row in rows:
+            start = time.time()
+            verdict = prove(row, args)
+            bad += verdict != "proved"
+            print(f"{row['id']:5s} {row['unit']:5s} {verdict:12s} {time.time() - start:6.0f} s", flush=True)
+        return 1 if bad else 0
+
+    # One unchanged top-level build serves every top-level baseline, and its objects seed the
+    # mutant builds
+    if any(r["test"].startswith("top/") for r in rows):
+        start = time.time()
+        work = os.path.join(args.build, "top_base")
+        rtl = fresh_copy(work, args.rtl)
+        # Every top-level build of this run compiles the same copy of the testbench
+        shutil.copytree(os.path.join(ROOT, "dv", "tb"), args.top_tb)
+        args.make_jobs = os.cpu_count() or 2
+        rc = build_top(rtl, os.path.join(work, "top"), os.path.join(work, "run.log"), args)
+        print(f"top-level build of the unchanged RTL: {'ok' if rc == 0 else 'failed'}, "
+              f"{time.time() - start:.0f} s", flush=True)
+        if rc == 0:
+            args.top_base = os.path.join(work, "top")
+
     # Each test must pass on the unchanged RTL, or a failure says nothing about the mutant
     tests = sorted({r["test"] for r in rows})
     broken = set()
@@ -184,6 +309,7 @@ def main():
 
     results = []
     todo = [r for r in rows if r["test"] not in broken]
+    args.make_jobs = max(1, (os.cpu_count() or 2) // max(1, min(args.jobs, len(todo))))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, verdict, state, secs in pool.map(lambda r: mutant(r, args), todo):
             if verdict == "survived" and row["id"] in waivers:

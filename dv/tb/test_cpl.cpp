@@ -130,6 +130,37 @@ static Task<bool> pba_bit(Env& env, unsigned v) {
   co_return (w >> (v % 32)) & 1;
 }
 
+// A held message on a vector above the first group of 16, released by unmask
+TB_TEST(msix_mask_high) {
+  const unsigned vector = 19;
+  co_await env.fw_init();
+  if (!co_await env.enable()) co_return;
+  co_await env.setup_msix(vector);
+  if (!co_await env.create_pair(1, 32, vector)) {
+    fail("creating queue pair 1 on vector %u failed", vector);
+    co_return;
+  }
+
+  co_await env.bar.write(0x200c + 16 * vector, 1);
+  uint64_t sent = env.msix_count[vector];
+  {
+    auto cmd = env.submit(1, env.make_rw(false, 1, 0, 7));
+    co_await env.wait_done(cmd);
+  }
+  co_await cycles(500);
+  TB_CHECK(co_await pba_bit(env, vector), "PBA bit %u clear with a message held", vector);
+  TB_CHECK(env.msix_count[vector] == sent, "message sent while vector %u was masked", vector);
+
+  co_await env.bar.write(0x200c + 16 * vector, 0);
+  uint64_t t0 = env.now;
+  co_await until([&env, sent, t0] { return env.msix_count[19] > sent || env.now - t0 > 2000; });
+  TB_CHECK(env.msix_count[vector] == sent + 1, "unmask sent %llu messages on vector %u",
+           (unsigned long long)(env.msix_count[vector] - sent), vector);
+  co_await cycles(20);
+  TB_CHECK(!co_await pba_bit(env, vector), "PBA bit %u still set after the held message", vector);
+  co_await env.drain();
+}
+
 TB_TEST(msix_mask) {
   if (!co_await bringup(env, 1, 32)) co_return;
 

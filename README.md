@@ -122,4 +122,4 @@ because CQE and MSI-X writes are rare next to the data.
 | Cancel-one on the back-end port is never sent. | An aborted command lets its dispatched chunks finish. |
 | A coalescing timer can fire up to 512 ticks late with a very small COAL_TICK and a stalled host. | Stamps are 9 bits. |
 | qreqn_i must be high when reset ends. | A low qreqn_i at reset release is taken as a request and denied. |
-| Mutants m08 and m30 (tn_prp) survive, and so do m12 (tn_irq) and m23 (tn_regs). | m08 and m30 are argued equivalent under the read channel rules but not proved, and both waivers are used. m12 releases the wrong MSI-X vector when the lowest pending vector is above 16 and not a multiple of 16, which no test uses yet. m23 makes the doorbell FIFO one deeper, which no test can see. tn_prp, tn_irq and tn_regs stay out of the CI mutant run until they are killed. |
+| Mutants m08 and m30 (tn_prp) and m23 (tn_regs) survive. | m08 and m30 are argued equivalent under the read channel rules but not proved, and both waivers are used. m23 makes the doorbell FIFO one deeper, which no test can see. tn_prp and tn_regs stay out of the CI mutant run until their rows are killed. |

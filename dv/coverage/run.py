@@ -90,6 +90,16 @@ def known_issues(path):
     return m.group(1) if m else ""
 
 
+def listed_with_reason(name, issues):
+    """A missed cover point passes only on a known-issues line that names it and gives a reason."""
+    for line in issues.splitlines():
+        if name in line:
+            reason = line.split(name, 1)[1].strip(" `:-.")
+            if len(reason.split()) >= 3:
+                return True
+    return False
+
+
 def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--build", required=True)
@@ -209,7 +219,7 @@ def main():
             if not (label in issues and figure in issues):
                 problems.append(f"{label} of the RTL is {figure}, below {TARGET:.0f}%")
     for name, count in sorted(covers.items()):
-        if count == 0 and name not in issues:
+        if count == 0 and not listed_with_reason(name, issues):
             problems.append(f"cover point {name} was never hit")
 
     print()

@@ -237,6 +237,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--table", default=os.path.join(HERE, "mutants.tsv"))
     parser.add_argument("--waivers", default=os.path.join(HERE, "waivers.tsv"))
+    parser.add_argument("--proved", default=os.path.join(HERE, "proved.tsv"))
     parser.add_argument("--units", default="", help="only rows of these units (comma or space separated)")
     parser.add_argument("--ids", default="", help="only these rows")
     parser.add_argument("--ci", action="store_true", help="only the units listed in ci_units.txt")
@@ -262,6 +263,11 @@ def main():
     if len(waivers) > MAX_WAIVERS:
         print(f"{len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
         return 2
+    proved = read_pairs(args.proved)
+    both = sorted(set(waivers) & set(proved))
+    if both:
+        print(f"{', '.join(both)} listed both as proved and as waived")
+        return 2
     units = set(args.units.replace(",", " ").split())
     if args.ci:
         units |= set(read_pairs(os.path.join(HERE, "ci_units.txt")).keys())
@@ -274,6 +280,8 @@ def main():
         print("no rows selected")
         return 2
 
+    # A row proved equivalent runs its proof in place of its test, because the test
+    # cannot fail on it
     if args.prove:
         bad = 0
         for row in rows:
@@ -282,6 +290,19 @@ def main():
             bad += verdict != "proved"
             print(f"{row['id']:5s} {row['unit']:5s} {verdict:12s} {time.time() - start:6.0f} s", flush=True)
         return 1 if bad else 0
+
+    results = []
+
+    def timed_proof(row):
+        start = time.time()
+        return row, prove(row, args), time.time() - start
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, verdict, secs in pool.map(timed_proof, [r for r in rows if r["id"] in proved]):
+            print(f"{row['id']:5s} {row['unit']:5s} {row['kind']:8s} {verdict:12s} {secs:6.0f} s  "
+                  f"{row['file']}:{row['line']}  equivalence proof", flush=True)
+            results.append((row, verdict))
+    rows = [r for r in rows if r["id"] not in proved]
 
     # One unchanged top-level build serves every top-level baseline, and its objects seed the
     # mutant builds
@@ -307,7 +328,6 @@ def main():
             if result != "pass":
                 broken.add(test)
 
-    results = []
     todo = [r for r in rows if r["test"] not in broken]
     args.make_jobs = max(1, (os.cpu_count() or 2) // max(1, min(args.jobs, len(todo))))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -331,7 +351,7 @@ def main():
     with open(os.path.join(args.build, "results.tsv"), "w") as f:
         for row, verdict in results:
             f.write(f"{row['id']}\t{row['unit']}\t{verdict}\n")
-    bad = [v for _, v in results if v not in ("killed", "waived")]
+    bad = [v for _, v in results if v not in ("killed", "waived", "proved")]
     return 1 if bad else 0
 
 

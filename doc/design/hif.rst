@@ -4,15 +4,18 @@ tn_hif
 tn_hif owns the host AXI4 master. Three units read host memory through it
 (tn_sqf for submission entries, tn_prp for PRP lists, tn_dma for data) and
 three write through it (tn_dma for data, tn_cq for completion entries, tn_irq
-for MSI-X messages). The read side hands out read IDs and routes R beats back
-to their owner. The write side keeps every write on AWID 0 and makes the order
-in which it accepts requests the order the host sees them. The unit holds no
-RAM. Its state is about 4,300 flops, half of them the contexts of the reads
-in flight.
+for MSI-X messages). The read side hands out read IDs and routes R beats into
+one buffer per client, and it grants a read only when that buffer has room for
+all of its beats, so R never waits for a client. The write side keeps every
+write on AWID 0 and makes the order in which it accepts requests the order the
+host sees them. The three read buffers are RAMs of 1,408 beats in all (about
+387 Kbit). Besides them the state is about 4,300 flops, half of them the
+contexts of the reads in flight.
 
 The RTL is split into ``tn_hif`` (the shell and the run flag),
-``tn_hif_rd``, ``tn_hif_wr`` and ``tn_hif_rr``, a three-way round-robin
-picker that both sides use.
+``tn_hif_rd``, ``tn_hif_rbuf`` (one client's buffer and credits),
+``tn_hif_wr`` and ``tn_hif_rr``, a three-way round-robin picker that both
+sides use.
 
 Reads
 ^^^^^
@@ -45,38 +48,60 @@ tn_dma                     The lowest free shared ID. If none is free, the
 The second rule is how tn_dma keeps 64 reads of 512 bytes in flight on 60
 IDs. AXI returns reads of one ID in order, so the owner FIFO of that ID
 always knows whose beats come next. A client is eligible for arbitration only
-while an ID is available to it, so a request is never accepted without one.
-tn_dma limits its own number of outstanding reads, and tn_hif does not count
-them.
+while an ID is available to it and its buffer has credits for the read (see
+below), so a request is never accepted without both. tn_dma limits its own
+number of outstanding reads, and tn_hif counts only their beats.
 
-AR path
-"""""""
+AClient buffers and credits
+""""""""""""""""""""""""""
 
-The three clients are arbitrated round robin, one grant a cycle. The granted
-request and its ID go into a two-entry AR buffer (``tn_fifo``), whose ready
-is a registered full flag, so nothing on the host side reaches a client's
-ready combinationally. A request accepted in cycle ``t`` is on ``m_host_ar*``
-in cycle ``t + 1`` when the buffer was empty. Every read is INCR with 32-byte
-beats, ``ARLEN`` is the client's beat count minus one, and the address is
-passed through unchanged (it may be unaligned).
+Each client has its own buffer of read beats (``tn_hif_rbuf``) and a credit
+counter that starts at the buffer's size. A read takes ``len + 1`` credits in
+the cycle it is granted, and a credit comes back in the cycle the client takes
+a beat. A client is eligible for arbitration only while its credits exceed
+the ``len`` of the request it shows, so every beat that arrives finds room in
+its own buffer. In every cycle the credits, the beats granted and not yet
+arrived, and the beats in the buffer add up to the buffer's size.
+
+=======  =============  ==================================================
+Client   Buffer, beats  Why this size
+=======  =============  ==================================================
+tn_sqf   256            16 fetches of 16 beats, the fetch table's limit
+tn_prp   128            One full list read for each of the 8 contexts
+tn_dma   1,024          64 reads of 16 beats, the data mover's limit
+=======  =============  ==================================================
+
+The tn_sqf and tn_dma buffers hold everything those units can have in flight,
+so their credits never stop them before their own limits do. The tn_dma
+buffer is 32 KiB because that is what covers 1,000 cycles of host latency at
+one beat a cycle. If tn_dma stops taking beats (its buffer write
+channel stalls), every data read still in flight lands in its buffer, and SQE
+and list beats go on reaching tn_sqf and tn_prp.
+
+A buffer is a RAM behind ``tn_ram_1r1w`` and a two-entry output FIFO in
+flops. A beat goes straight into the output FIFO when the RAM is empty, no
+RAM read is on its way and the FIFO has room, and into the RAM otherwise.
+The RAM is read ahead into the output FIFO whenever the FIFO can take the
+word in the next cycle, which keeps one beat a cycle flowing to a client that
+takes one a cycle, from the RAM as well as past it.
 
 R path
 """"""
 
-R beats enter a two-entry skid buffer, so ``m_host_rready_o`` is also a
-registered flag. The beat at the head of the buffer looks up the owner FIFO
-of its ID and moves into a routing register together with the owning client
-and the context of the read at the head of that FIFO. The beat is offered
-from the routing register to its owner only, and waits there until the owner
-takes it, so R is back-pressured only by the owner's ``hrdb`` ready. The
-beat that carries RLAST pops the owner FIFO when it is taken.
+``m_host_rready_o`` is high in every cycle after the first clock edge out of
+reset, so R is back-pressured only in reset. A beat taken from R is
+registered, and in the next cycle it looks up the owner FIFO of its ID and
+goes into the owning client's buffer with the context of the read at the head
+of that FIFO. The beat that carries RLAST pops the owner FIFO in that same
+cycle, so the next beat of the ID, which is at least one cycle behind, already
+sees the next read. A beat reaches its client two cycles after it was taken
+from the host port when the client's buffer is empty, and one beat a cycle
+can flow.
 
-The routing register splits the owner lookup from the owner FIFO update,
-which would not fit one cycle together. When the routing register hands over
-the last beat of a read in the same cycle as the next beat of that ID does
-its lookup, the lookup skips the read that is just finishing. A beat reaches
-its client two cycles after it was taken from the host port, and one beat a
-cycle can flow.
+Because the owner FIFO is popped when the last beat is routed rather than when
+the client takes it, an ID can be handed out again while beats of its
+previous read still wait in a buffer. This is safe, because those beats have
+already been tied to their client and context.
 
 The response code is mapped per beat:
 
@@ -145,8 +170,8 @@ Reset, clear and power
 flag that raises them keeps ``busy_o`` high until then, so the gated clock
 runs for that edge.
 
-``clr_i`` returns the ID pool, the ring, the buffers and the counters to
-their reset state in one cycle. It must come only while ``idle_o`` is high,
+``clr_i`` returns the ID pool, the ring, the buffers, the credits and the
+counters to their reset state in one cycle. It must come only while ``idle_o`` is high,
 because a clear with a burst open would abandon an AXI transaction, and an
 assertion checks this.
 
@@ -154,7 +179,7 @@ assertion checks this.
 Output     Meaning
 =========  ======================================================
 busy_o     An AR, AW or W beat is waiting to go out, or an R beat
-           is waiting in the skid buffer or the routing register.
+           is in the input register or a client buffer.
            Waiting for the host is not busy, because R and B valids
            wake the unit.
 idle_o     No read or write is outstanding on the host port and
@@ -179,6 +204,15 @@ AwWithinLimit, AwWithinPage   At most 8 beats (256 bytes), never across
 BeatCountMatchesLen           The client's ``last`` comes on beat ``len``
 AllocFreeOrJoin, DmaShared    IDs are handed out by the rules above
 NoOwnerFifoOverflow           No ID gets a third read
+GrantFits                     A read is granted only with credits for all
+                              of its beats
+CreditsMatchRoom              Credits plus beats in flight plus beats
+                              held equal the buffer size
+BeatWasGranted                A beat arrives only for a read that holds
+                              credits
+NoRamOverflow, HeldInRange    A buffer never holds more than its size
+RamWordHasRoom                A word read ahead always finds room in the
+                              output FIFO
 NoBeatWithoutAw               No W beat moves before its AW
 ClearOnlyWhenIdle             ``clr_i`` only while ``idle_o`` is high
 ============================  ============================================

@@ -84,7 +84,8 @@ irq        cq, irq      vec_t         A CQE with IEN set has been issued.
 hrd        sqf, prp,    hrd_req_t     Host read, byte address and beats
            dma to hif                 minus one, with the client's context.
 hrdb       hif to each  hrd_beat_t    Read data with the request's context,
-           client                     in order per request.
+           client                     in order per request. A client's
+                                      ready holds back only its own beats.
 hwr, hwrb  dma, cq,     hwr_req_t,    Host write: the request, then exactly
            irq to hif   hwr_beat_t    len + 1 beats. The client raises the
                                       request only with every beat in hand.
@@ -121,6 +122,11 @@ Rules the channel table leaves out:
   controller clear that follows resets the free lists.
 - Drain events of different CQs may arrive in any order. Two drain events
   of one CQ that meet before the first is taken arrive as one.
+- tn_hif accepts an ``hrd`` request only while the client's own buffer in
+  tn_hif has room for every beat of the read, counting the beats of its reads
+  still in flight. A client may hold its ``hrdb`` ready low for any time.
+  That stops its own beats and, once its buffer is full, its own requests,
+  and never the beats or requests of another client.
 - Reserved bits of a queue-table word read as zero, and a write to a
   read-only field is ignored without PSLVERR. An SQ's outstanding count is
   at most the I/O tag count.

@@ -24,6 +24,31 @@ cover several CQEs when coalescing is enabled, and it then follows the last
 of them. Writes of different commands are not ordered against each other,
 except that the CQEs of one CQ are written in slot order.
 
+Host reads
+~~~~~~~~~~
+
+SQE fetches, PRP list reads and data reads share the read channel of the
+host AXI4 master. R is back-pressured only by reset: ``m_host_rready_o`` is
+high in every cycle from the first clock edge after ``rst_ni`` rises. A read
+is issued on AR only when its client's buffer in tn_hif has room for all of
+its beats, so a beat always finds room, and a client that stops taking beats
+delays no other client's beats. For example, while the buffer write channel
+stalls and tn_dma stops taking data beats, an SQE read issued in that time
+returns to tn_sqf at the same speed as on an idle port.
+
+=======  ==============================
+Client   Buffer room, beats of 32 bytes
+=======  ==============================
+tn_sqf   256
+tn_prp   128
+tn_dma   1,024
+=======  ==============================
+
+Beats of one read reach the client in the order R delivered them. Beats of
+different reads of one client reach it in the order they were taken from R.
+A host that sends more beats than ``ARLEN + 1`` for a read is outside the
+AXI rules and is not handled.
+
 Completion queue entries
 ~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -106,6 +106,7 @@ module tn_hif
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .clr_i           (clr_i),
+      .ret_i           (ret_i),
       .run_i           (run_q),
       .busy_o          (rd_busy),
       .idle_o          (rd_idle),

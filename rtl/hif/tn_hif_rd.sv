@@ -3,15 +3,16 @@
 // Each accepted request takes a read ID in the cycle it is granted and goes
 // out through a two-entry AR buffer. Every ID keeps a two-deep owner FIFO
 // (client and context), so tn_dma can queue a second read behind one of its
-// own IDs and rely on same-ID order. An R beat passes a two-entry skid
-// buffer, looks up the owner at the head of its ID and waits in a routing
-// register until that client takes it.
+// own IDs and rely on same-ID order. An R beat is registered, looks up the
+// owner at the head of its ID and goes into that client's own buffer, which
+// has credits for every beat granted, so R never waits for a client.
 module tn_hif_rd
   import tn_pkg::*;
 (
     input  logic clk_i,
     input  logic rst_ni,
     input  logic clr_i,
+    input  logic ret_i,
     input  logic run_i,
     output logic busy_o,
     output logic idle_o,
@@ -74,13 +75,12 @@ module tn_hif_rd
     blen_t  len;
   } ar_entry_t;
 
-  typedef struct packed {
-    rid_t       id;
-    data_t      data;
-    logic [1:0] resp;
-    logic       user;
-    logic       last;
-  } r_entry_t;
+  localparam int unsigned MAX_READ_BEATS = HOST_RD_MAX_BYTES / STRB_W;
+  localparam int unsigned BUF_BEATS[NUM_CLIENTS] = '{
+      FETCH_ENTRIES * MAX_READ_BEATS,
+      PRP_CTXS * MAX_READ_BEATS,
+      HOST_RIDS * MAX_READ_BEATS
+  };
 
   // ------------------------------------------------------------------
   // Read-ID pool
@@ -163,9 +163,17 @@ module tn_hif_rd
   client_e                     granted_client;
   rid_t                        granted_id;
 
-  assign rd_request[CLIENT_SQF] = sqf_rd_valid_i && ctrl_has_id;
-  assign rd_request[CLIENT_PRP] = prp_rd_valid_i && ctrl_has_id;
-  assign rd_request[CLIENT_DMA] = dma_rd_valid_i && dma_has_id;
+  logic      [NUM_CLIENTS-1:0] buf_fits;
+  blen_t                       client_len     [NUM_CLIENTS];
+
+  assign client_len[CLIENT_SQF] = sqf_rd_i.len;
+  assign client_len[CLIENT_PRP] = prp_rd_i.len;
+  assign client_len[CLIENT_DMA] = dma_rd_i.len;
+
+  // A read goes out only with an ID and room for all of its beats
+  assign rd_request[CLIENT_SQF] = sqf_rd_valid_i && ctrl_has_id && buf_fits[CLIENT_SQF];
+  assign rd_request[CLIENT_PRP] = prp_rd_valid_i && ctrl_has_id && buf_fits[CLIENT_PRP];
+  assign rd_request[CLIENT_DMA] = dma_rd_valid_i && dma_has_id && buf_fits[CLIENT_DMA];
 
   tn_hif_rr #(
       .N(NUM_CLIENTS)
@@ -224,124 +232,110 @@ module tn_hif_rd
   assign m_host_arburst_o = 2'b01;
 
   // ------------------------------------------------------------------
-  // R skid buffer
+  // R input register and owner lookup
   // ------------------------------------------------------------------
-  logic           r_in_ready;
-  r_entry_t       r_in;
-  logic           r_valid;
-  logic     [1:0] r_count;
-  r_entry_t       r_head;
-  logic           r_pop;
+  logic            in_valid_q;
+  rid_t            in_id_q;
+  data_t           in_data_q;
+  logic      [1:0] in_resp_q;
+  logic            in_user_q;
+  logic            in_last_q;
+  logic            in_stray;
+  client_e         in_owner;
+  logic            in_done;
+  hrd_beat_t       in_beat;
+  hresp_e          in_hresp;
 
-  assign r_in = '{
-          id: m_host_rid_i,
-          data: m_host_rdata_i,
-          resp: m_host_rresp_i,
-          user: m_host_ruser_i,
-          last: m_host_rlast_i
-      };
-
-  tn_fifo #(
-      .WIDTH($bits(r_entry_t)),
-      .DEPTH(2)
-  ) u_r_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clr_i      (clr_i),
-      .in_valid_i (m_host_rvalid_i && run_i),
-      .in_ready_o (r_in_ready),
-      .in_data_i  (r_in),
-      .out_valid_o(r_valid),
-      .out_ready_i(r_pop),
-      .out_data_o (r_head),
-      .count_o    (r_count)
-  );
-
-  assign m_host_rready_o = r_in_ready && run_i;
-
-  // ------------------------------------------------------------------
-  // Owner lookup into the routing register
-  // ------------------------------------------------------------------
-  logic            route_valid_q;
-  logic            route_stray_q;
-  client_e         route_owner_q;
-  rid_t            route_id_q;
-  hrd_beat_t       route_beat_q;
-  logic            route_ready;
-  logic            route_take;
-  logic            route_done;
-  logic            route_client_ready;
-  logic            popping_same_id;
-  logic      [1:0] lookup_count;
-  logic            lookup_head;
-  hresp_e          lookup_resp;
-
-  // The routing register may be handing over the last beat of this same ID
-  // in this cycle, and the ID state only moves at the edge, so the lookup
-  // steps past that read itself.
-  assign popping_same_id = route_done && (route_id_q == r_head.id);
-  assign lookup_count = id_count_q[r_head.id] - 2'(popping_same_id);
-  assign lookup_head = id_head_q[r_head.id] ^ popping_same_id;
-
-  always_comb begin
-    if (r_head.resp == AXI_RESP_DECERR) begin
-      lookup_resp = HRESP_UR;
-    end else if (r_head.resp == AXI_RESP_SLVERR) begin
-      lookup_resp = HRESP_CA;
-    end else if (r_head.user) begin
-      lookup_resp = HRESP_POISON;
-    end else begin
-      lookup_resp = HRESP_OK;
-    end
-  end
-
-  always_comb begin
-    case (route_owner_q)
-      CLIENT_SQF: route_client_ready = sqf_rdb_ready_i;
-      CLIENT_PRP: route_client_ready = prp_rdb_ready_i;
-      CLIENT_DMA: route_client_ready = dma_rdb_ready_i;
-      default: route_client_ready = 1'b0;
-    endcase
-  end
-
-  // A beat whose ID has nothing outstanding is taken and dropped
-  assign route_take = route_valid_q && (route_stray_q || route_client_ready);
-  assign route_done = route_take && !route_stray_q && route_beat_q.last;
-  assign route_ready = !route_valid_q || route_take;
-  assign r_pop = r_valid && route_ready;
-  assign evt_stray_o = route_valid_q && route_stray_q;
+  // Every beat finds room in its client's buffer, so R is only held in reset
+  assign m_host_rready_o = run_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      route_valid_q <= 1'b0;
-      route_stray_q <= 1'b0;
-      route_owner_q <= CLIENT_SQF;
-      route_id_q <= '0;
+      in_valid_q <= 1'b0;
     end else if (clr_i) begin
-      route_valid_q <= 1'b0;
-    end else if (route_ready) begin
-      route_valid_q <= r_valid;
-      route_stray_q <= (lookup_count == 2'd0);
-      route_owner_q <= id_owner_q[r_head.id];
-      route_id_q <= r_head.id;
+      in_valid_q <= 1'b0;
+    end else begin
+      in_valid_q <= m_host_rvalid_i && run_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (r_pop) begin
-      route_beat_q.data <= r_head.data;
-      route_beat_q.ctx  <= id_ctx_q[r_head.id][lookup_head];
-      route_beat_q.last <= r_head.last;
-      route_beat_q.resp <= lookup_resp;
+    if (m_host_rvalid_i) begin
+      in_id_q   <= m_host_rid_i;
+      in_data_q <= m_host_rdata_i;
+      in_resp_q <= m_host_rresp_i;
+      in_user_q <= m_host_ruser_i;
+      in_last_q <= m_host_rlast_i;
     end
   end
 
-  assign sqf_rdb_valid_o = route_valid_q && !route_stray_q && (route_owner_q == CLIENT_SQF);
-  assign prp_rdb_valid_o = route_valid_q && !route_stray_q && (route_owner_q == CLIENT_PRP);
-  assign dma_rdb_valid_o = route_valid_q && !route_stray_q && (route_owner_q == CLIENT_DMA);
-  assign sqf_rdb_o = route_beat_q;
-  assign prp_rdb_o = route_beat_q;
-  assign dma_rdb_o = route_beat_q;
+  always_comb begin
+    if (in_resp_q == AXI_RESP_DECERR) begin
+      in_hresp = HRESP_UR;
+    end else if (in_resp_q == AXI_RESP_SLVERR) begin
+      in_hresp = HRESP_CA;
+    end else if (in_user_q) begin
+      in_hresp = HRESP_POISON;
+    end else begin
+      in_hresp = HRESP_OK;
+    end
+  end
+
+  // The last beat pops the owner FIFO as it is routed, so the next beat of
+  // the ID, one cycle behind, already sees the next read.
+  assign in_stray = (id_count_q[in_id_q] == 2'd0);
+  assign in_owner = id_owner_q[in_id_q];
+  assign in_done = in_valid_q && !in_stray && in_last_q;
+  assign in_beat = '{
+          data: in_data_q,
+          ctx: id_ctx_q[in_id_q][id_head_q[in_id_q]],
+          last: in_last_q,
+          resp: in_hresp
+      };
+
+  // A beat whose ID has nothing outstanding is dropped
+  assign evt_stray_o = in_valid_q && in_stray;
+
+  // ------------------------------------------------------------------
+  // Client buffers
+  // ------------------------------------------------------------------
+  // BUF_BEATS gives tn_sqf and tn_dma room for all they can have in flight
+  // (16 fetches, 64 reads), so their credits never bind before their own limits.
+  logic      [NUM_CLIENTS-1:0] buf_busy;
+  logic      [NUM_CLIENTS-1:0] client_rdb_valid;
+  logic      [NUM_CLIENTS-1:0] client_rdb_ready;
+  hrd_beat_t                   client_rdb       [NUM_CLIENTS];
+
+  assign client_rdb_ready[CLIENT_SQF] = sqf_rdb_ready_i;
+  assign client_rdb_ready[CLIENT_PRP] = prp_rdb_ready_i;
+  assign client_rdb_ready[CLIENT_DMA] = dma_rdb_ready_i;
+
+  for (genvar c = 0; c < int'(NUM_CLIENTS); c++) begin : g_buf
+    tn_hif_rbuf #(
+        .DEPTH(BUF_BEATS[c])
+    ) u_rbuf (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .clr_i      (clr_i),
+        .ret_i      (ret_i),
+        .len_i      (client_len[c]),
+        .fits_o     (buf_fits[c]),
+        .grant_i    (rd_grant[c]),
+        .in_valid_i (in_valid_q && !in_stray && (in_owner == client_e'(c))),
+        .in_beat_i  (in_beat),
+        .out_valid_o(client_rdb_valid[c]),
+        .out_ready_i(client_rdb_ready[c]),
+        .out_beat_o (client_rdb[c]),
+        .busy_o     (buf_busy[c])
+    );
+  end
+
+  assign sqf_rdb_valid_o = client_rdb_valid[CLIENT_SQF];
+  assign prp_rdb_valid_o = client_rdb_valid[CLIENT_PRP];
+  assign dma_rdb_valid_o = client_rdb_valid[CLIENT_DMA];
+  assign sqf_rdb_o = client_rdb[CLIENT_SQF];
+  assign prp_rdb_o = client_rdb[CLIENT_PRP];
+  assign dma_rdb_o = client_rdb[CLIENT_DMA];
 
   // ------------------------------------------------------------------
   // ID state update
@@ -352,7 +346,7 @@ module tn_hif_rd
       id_owner_d[i] = id_owner_q[i];
       id_head_d[i]  = id_head_q[i];
 
-      if (route_done && (route_id_q == rid_t'(i))) begin
+      if (in_done && (in_id_q == rid_t'(i))) begin
         id_count_d[i] = id_count_d[i] - 2'd1;
         id_head_d[i]  = !id_head_q[i];
       end
@@ -403,7 +397,7 @@ module tn_hif_rd
     end
   end
 
-  assign busy_o = (ar_count != '0) || (r_count != '0) || route_valid_q;
+  assign busy_o = (ar_count != '0) || in_valid_q || (buf_busy != '0);
   assign idle_o = !any_outstanding && !busy_o;
 
   // ------------------------------------------------------------------
@@ -417,8 +411,6 @@ module tn_hif_rd
                        rst_ni && !clr_i)
   `TN_ASSERT_HANDSHAKE(DmaBeatStable, dma_rdb_valid_o, dma_rdb_ready_i, dma_rdb_o, clk_i,
                        rst_ni && !clr_i)
-  `TN_ASSERT_ONEHOT0(OneBeatOwner, {sqf_rdb_valid_o, prp_rdb_valid_o, dma_rdb_valid_o}, clk_i,
-                     rst_ni)
 
   // No read across 4 KiB. The 4-bit length already caps it at 512 bytes.
   `TN_ASSERT_IMPL(

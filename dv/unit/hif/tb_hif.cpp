@@ -1,0 +1,447 @@
+// tn_hif unit testbench, read side
+#include <algorithm>
+#include <array>
+
+#include "Vtn_hif.h"
+#include "tb.h"
+
+static const Layout L_HRD{{"addr", 64}, {"len", 4}, {"ctx", 16}};
+static const Layout L_BEAT{{"data", 256}, {"ctx", 16}, {"last", 1}, {"resp", 2}};
+
+enum Client { SQF, PRP, DMA, CLIENTS };
+static const char* const CLIENT_NAME[CLIENTS] = {"sqf", "prp", "dma"};
+
+// Buffer room of each client from the design specification, and each client's own limit on
+// reads in flight
+static const unsigned BUF_BEATS[CLIENTS] = {256, 128, 1024};
+static const unsigned MAX_READS[CLIENTS] = {16, 16, 64};
+
+constexpr unsigned CTRL_RIDS = 4;
+constexpr unsigned HOST_RIDS = 64;
+constexpr uint64_t PAGE = 4096;
+constexpr int HRESP_OK = 0, HRESP_POISON = 1, HRESP_UR = 2, HRESP_CA = 3;
+constexpr int AXI_OKAY = 0, AXI_SLVERR = 2, AXI_DECERR = 3;
+
+static uint64_t beat_word(uint64_t addr, unsigned beat, int q) {
+  uint64_t x = (addr + 32ull * beat + 8ull * unsigned(q)) * 0x9e3779b97f4a7c15ull;
+  return x ^ (x >> 31) ^ (x << 7);
+}
+
+struct Read {
+  int client = 0;
+  uint64_t addr = 0;
+  unsigned len = 0, ctx = 0, id = 0;
+  uint64_t granted = 0, ready_at = 0, done = 0;
+  unsigned sent = 0, taken = 0;
+  int bad_beat = -1;
+  int error = HRESP_OK;
+  std::vector<uint64_t> sent_cycle;
+};
+
+struct ClientModel {
+  bool valid = false;
+  int pending = -1;  // read on offer
+  std::map<unsigned, int> open;
+  unsigned outstanding = 0, held_beats = 0;
+  unsigned next_ctx = 1;
+
+  // Traffic shape
+  bool enabled = false;
+  bool one_at_a_time = false;
+  int req_percent = 50, ready_percent = 100;
+  int min_len = 0, max_len = 15;
+  int total = 0;  // reads still to issue, or -1 for no limit
+  uint64_t stall_from = 0, stall_to = 0;
+
+  // Results
+  uint64_t beats_taken = 0, window_beats = 0;
+  bool always_ready = true;
+};
+
+struct Bench {
+  Run& run;
+  std::unique_ptr<VerilatedContext> ctx;
+  std::unique_ptr<Vtn_hif> dut;
+
+  std::vector<Read> reads;
+  std::array<ClientModel, CLIENTS> cm;
+  std::deque<int> granted;                  // in grant order, waiting for AR
+  std::vector<std::deque<int>> by_id;       // host view of the reads on each ID
+  int r_on_bus = -1;
+  int min_latency = 20, max_latency = 100;
+  int error_percent = 0, arready_percent = 100, beat_gap_percent = 0;
+  uint64_t window_from = 0, window_to = 0;
+
+  Bench(Run& r, int argc, char** argv) : run(r), by_id(HOST_RIDS) {
+    ctx = make_context(run, argc, argv);
+    dut = std::make_unique<Vtn_hif>(ctx.get());
+    reset();
+  }
+
+  void drive_idle() {
+    dut->clr_i = dut->ret_i = 0;
+    dut->sqf_rd_valid_i = dut->prp_rd_valid_i = dut->dma_rd_valid_i = 0;
+    dut->sqf_rdb_ready_i = dut->prp_rdb_ready_i = dut->dma_rdb_ready_i = 0;
+    dut->dma_wr_valid_i = dut->cq_wr_valid_i = dut->irq_wr_valid_i = 0;
+    dut->dma_wrb_valid_i = dut->cq_wrb_valid_i = dut->irq_wrb_valid_i = 0;
+    dut->m_host_awready_i = dut->m_host_wready_i = 1;
+    dut->m_host_bvalid_i = dut->m_host_arready_i = dut->m_host_rvalid_i = 0;
+  }
+
+  void reset() {
+    drive_idle();
+    pulse_reset(*dut);
+  }
+
+  // ----------------------------------------------------------------
+  // Client requests
+  // ----------------------------------------------------------------
+  void offer(int c) {
+    ClientModel& m = cm[size_t(c)];
+    if (m.valid || !m.enabled || m.total == 0) return;
+    if (m.outstanding >= MAX_READS[c] || (m.one_at_a_time && m.outstanding)) return;
+    if (!run.chance(m.req_percent)) return;
+    Read r;
+    r.client = c;
+    r.len = unsigned(run.range(uint64_t(m.min_len), uint64_t(m.max_len)));
+    uint64_t page = (run.rand() & 0x0000fffffffff000ull) | 0x10000000ull;
+    uint64_t beat = run.range(0, 127 - r.len);
+    r.addr = page + 32 * beat + (c == DMA ? run.range(0, 31) : 0);
+    while (m.open.count(m.next_ctx & 0xffff)) m.next_ctx++;
+    r.ctx = m.next_ctx++ & 0xffff;
+    if (error_percent && run.chance(error_percent)) {
+      r.bad_beat = int(run.range(0, r.len));
+      r.error = int(run.range(HRESP_POISON, HRESP_CA));
+    }
+    r.sent_cycle.resize(r.len + 1);
+    reads.push_back(r);
+    m.pending = int(reads.size()) - 1;
+    m.valid = true;
+    if (m.total > 0) m.total--;
+  }
+
+  void drive_request(int c, uint8_t& valid, VlWide<3>& port) {
+    ClientModel& m = cm[size_t(c)];
+    valid = m.valid;
+    if (!m.valid) return;
+    const Read& r = reads[size_t(m.pending)];
+    Bits b(L_HRD.width);
+    b.set(L_HRD, "addr", r.addr);
+    b.set(L_HRD, "len", r.len);
+    b.set(L_HRD, "ctx", r.ctx);
+    to_port(port, b);
+  }
+
+  bool ready_now(int c) {
+    ClientModel& m = cm[size_t(c)];
+    bool stalled = run.cycle >= m.stall_from && run.cycle < m.stall_to;
+    bool ready = !stalled && run.chance(m.ready_percent);
+    if (!ready) m.always_ready = false;
+    return ready;
+  }
+
+  // ----------------------------------------------------------------
+  // Host R
+  // ----------------------------------------------------------------
+  void drive_r() {
+    if (r_on_bus < 0 && !run.chance(beat_gap_percent)) {
+      std::vector<int> due;
+      for (unsigned id = 0; id < HOST_RIDS; id++) {
+        if (by_id[id].empty()) continue;
+        int i = by_id[id].front();
+        if (reads[size_t(i)].ready_at <= run.cycle) due.push_back(i);
+      }
+      if (!due.empty()) r_on_bus = due[run.rand() % due.size()];
+    }
+    dut->m_host_rvalid_i = r_on_bus >= 0;
+    if (r_on_bus < 0) return;
+    const Read& r = reads[size_t(r_on_bus)];
+    Bits data(256);
+    for (int q = 0; q < 4; q++) data.set(64 * q, 64, beat_word(r.addr, r.sent, q));
+    to_port(dut->m_host_rdata_i, data);
+    dut->m_host_rid_i = uint8_t(r.id);
+    dut->m_host_rlast_i = r.sent == r.len;
+    bool bad = r.bad_beat >= 0 && int(r.sent) >= r.bad_beat;
+    dut->m_host_rresp_i = !bad                      ? AXI_OKAY
+                          : r.error == HRESP_UR ? AXI_DECERR
+                          : r.error == HRESP_CA ? AXI_SLVERR
+                                                : AXI_OKAY;
+    dut->m_host_ruser_i = bad && r.error == HRESP_POISON;
+  }
+
+  // ----------------------------------------------------------------
+  // Clock
+  // ----------------------------------------------------------------
+  void step() {
+    for (int c = 0; c < CLIENTS; c++) offer(c);
+    drive_request(SQF, dut->sqf_rd_valid_i, dut->sqf_rd_i);
+    drive_request(PRP, dut->prp_rd_valid_i, dut->prp_rd_i);
+    drive_request(DMA, dut->dma_rd_valid_i, dut->dma_rd_i);
+    dut->sqf_rdb_ready_i = ready_now(SQF);
+    dut->prp_rdb_ready_i = ready_now(PRP);
+    dut->dma_rdb_ready_i = ready_now(DMA);
+    dut->m_host_arready_i = run.chance(arready_percent);
+    drive_r();
+
+    dut->clk_i = 0;
+    dut->eval();
+
+    bool rd_fire[CLIENTS] = {dut->sqf_rd_valid_i && dut->sqf_rd_ready_o, dut->prp_rd_valid_i && dut->prp_rd_ready_o,
+                             dut->dma_rd_valid_i && dut->dma_rd_ready_o};
+    bool rdb_fire[CLIENTS] = {dut->sqf_rdb_valid_o && dut->sqf_rdb_ready_i,
+                              dut->prp_rdb_valid_o && dut->prp_rdb_ready_i,
+                              dut->dma_rdb_valid_o && dut->dma_rdb_ready_i};
+    Bits rdb[CLIENTS] = {from_port(dut->sqf_rdb_o, L_BEAT.width), from_port(dut->prp_rdb_o, L_BEAT.width),
+                         from_port(dut->dma_rdb_o, L_BEAT.width)};
+    bool ar_fire = dut->m_host_arvalid_o && dut->m_host_arready_i;
+    unsigned ar_id = dut->m_host_arid_o;
+    uint64_t ar_addr = dut->m_host_araddr_o;
+    unsigned ar_len = dut->m_host_arlen_o;
+    bool r_fire = dut->m_host_rvalid_i && dut->m_host_rready_o;
+
+    // R may wait only for the first edge after reset
+    CHECK(run, run.cycle == 0 || dut->m_host_rready_o, "host R back-pressured");
+    bool any_valid = dut->sqf_rdb_valid_o || dut->prp_rdb_valid_o || dut->dma_rdb_valid_o || dut->m_host_arvalid_o;
+    CHECK(run, !any_valid || dut->busy_o, "a valid is high while busy_o is low");
+    CHECK(run, dut->m_host_arsize_o == 5 && dut->m_host_arburst_o == 1, "AR size or burst wrong");
+
+    dut->clk_i = 1;
+    dut->eval();
+    run.cycle++;
+
+    for (int c = 0; c < CLIENTS; c++) {
+      if (rd_fire[c]) on_grant(c);
+    }
+    if (ar_fire) on_ar(ar_id, ar_addr, ar_len);
+    if (r_fire) on_r();
+    for (int c = 0; c < CLIENTS; c++) {
+      if (rdb_fire[c]) on_beat(c, rdb[c]);
+    }
+
+    if (ctx->gotFinish()) {
+      run.error("simulation stopped (assertion)");
+      run.finish();
+    }
+    run.check_watchdog();
+  }
+
+  void on_grant(int c) {
+    ClientModel& m = cm[size_t(c)];
+    int i = m.pending;
+    Read& r = reads[size_t(i)];
+    m.valid = false;
+    m.pending = -1;
+    r.granted = run.cycle;
+    m.open[r.ctx] = i;
+    m.outstanding++;
+    m.held_beats += r.len + 1;
+    CHECK(run, m.held_beats <= BUF_BEATS[c], "%s read granted with %u beats held, beyond its buffer of %u",
+          CLIENT_NAME[c], m.held_beats, BUF_BEATS[c]);
+    granted.push_back(i);
+    run.progress();
+  }
+
+  void on_ar(unsigned id, uint64_t addr, unsigned len) {
+    if (granted.empty()) {
+      run.error("AR without a granted request");
+      return;
+    }
+    int i = granted.front();
+    granted.pop_front();
+    Read& r = reads[size_t(i)];
+    CHECK(run, addr == r.addr && len == r.len, "AR %llx len %u, expected %llx len %u", (unsigned long long)addr,
+          len, (unsigned long long)r.addr, r.len);
+    CHECK(run, id < HOST_RIDS, "ARID %u", id);
+    std::deque<int>& q = by_id[id % HOST_RIDS];
+    if (r.client == DMA) {
+      CHECK(run, id >= CTRL_RIDS, "data read on reserved ID %u", id);
+      CHECK(run, q.size() <= 1, "data read on ID %u with %zu reads open", id, q.size());
+      if (!q.empty()) CHECK(run, reads[size_t(q.front())].client == DMA, "data read queued behind a control read");
+    } else {
+      CHECK(run, q.empty(), "%s read placed behind another read on ID %u", CLIENT_NAME[r.client], id);
+    }
+    r.id = id % HOST_RIDS;
+    r.ready_at = run.cycle + run.range(uint64_t(min_latency), uint64_t(max_latency));
+    q.push_back(i);
+    run.progress();
+  }
+
+  void on_r() {
+    Read& r = reads[size_t(r_on_bus)];
+    r.sent_cycle[r.sent] = run.cycle;
+    r.sent++;
+    if (r.sent > r.len) by_id[r.id].pop_front();
+    r_on_bus = -1;
+    run.progress();
+  }
+
+  void on_beat(int c, const Bits& b) {
+    ClientModel& m = cm[size_t(c)];
+    unsigned bctx = unsigned(b.get(L_BEAT, "ctx"));
+    auto it = m.open.find(bctx);
+    if (it == m.open.end()) {
+      run.error("%s got a beat with ctx %x, which it has no read for", CLIENT_NAME[c], bctx);
+      return;
+    }
+    Read& r = reads[size_t(it->second)];
+    CHECK(run, r.taken < r.sent, "%s beat %u of ctx %x delivered before the host sent it", CLIENT_NAME[c], r.taken,
+          bctx);
+    for (int q = 0; q < 4; q++) {
+      if (b.get(64 * q + L_BEAT.at("data").first, 64) != beat_word(r.addr, r.taken, q)) {
+        run.error("%s beat %u of ctx %x: data word %d wrong", CLIENT_NAME[c], r.taken, bctx, q);
+        break;
+      }
+    }
+    CHECK(run, b.get(L_BEAT, "last") == (r.taken == r.len), "%s beat %u of ctx %x: last wrong", CLIENT_NAME[c],
+          r.taken, bctx);
+    int resp = r.bad_beat >= 0 && int(r.taken) >= r.bad_beat ? r.error : HRESP_OK;
+    CHECK(run, int(b.get(L_BEAT, "resp")) == resp, "%s beat %u of ctx %x: resp %d, expected %d", CLIENT_NAME[c],
+          r.taken, bctx, int(b.get(L_BEAT, "resp")), resp);
+    // A client that has always been ready gets each beat two cycles after R, whatever the others do
+    if (m.always_ready) {
+      uint64_t lag = run.cycle - r.sent_cycle[r.taken];
+      CHECK(run, lag == 2, "%s beat reached the client %llu cycles after R", CLIENT_NAME[c],
+            (unsigned long long)lag);
+    }
+    r.taken++;
+    m.held_beats--;
+    m.beats_taken++;
+    if (run.cycle > window_from && run.cycle <= window_to) m.window_beats++;
+    if (r.taken > r.len) {
+      r.done = run.cycle;
+      m.open.erase(it);
+      m.outstanding--;
+    }
+    run.progress();
+  }
+
+  bool all_done() const {
+    for (const auto& m : cm)
+      if (m.valid || m.outstanding || (m.enabled && m.total != 0)) return false;
+    return true;
+  }
+
+  void run_until_done(uint64_t limit) {
+    while (!all_done()) {
+      if (run.cycle > limit) {
+        run.error("reads still open at cycle %llu", (unsigned long long)run.cycle);
+        run.finish();
+      }
+      step();
+    }
+    for (int i = 0; i < 8; i++) step();
+    CHECK(run, dut->idle_o && !dut->busy_o, "not idle after every read was taken");
+  }
+
+  void run_for(uint64_t cycles) {
+    uint64_t end = run.cycle + cycles;
+    while (run.cycle < end) step();
+  }
+};
+
+// ------------------------------------------------------------------
+// Tests
+// ------------------------------------------------------------------
+static void test_basic(Bench& b) {
+  for (int c = 0; c < CLIENTS; c++) {
+    b.cm[size_t(c)].enabled = true;
+    b.cm[size_t(c)].total = 100;
+  }
+  b.run_until_done(200000);
+}
+
+// Data reads alone: one beat a cycle, and each beat two cycles after R
+static void test_full_rate(Bench& b) {
+  ClientModel& d = b.cm[DMA];
+  d.enabled = true;
+  d.total = -1;
+  d.req_percent = 100;
+  d.min_len = d.max_len = 15;
+  b.min_latency = 200;
+  b.max_latency = 1000;
+  b.window_from = 3000;
+  b.window_to = 13000;
+  b.run_for(13000);
+  double rate = double(d.window_beats) / double(b.window_to - b.window_from);
+  b.run.note("data beats per cycle %.3f", rate);
+  CHECK(b.run, rate >= 0.95, "data beats per cycle %.3f, below 0.95", rate);
+  d.total = 0;
+  b.run_until_done(40000);
+}
+
+// One client stops taking beats for 7,000 cycles while the others go on
+static void test_stall(Bench& b, int stalled) {
+  for (int c = 0; c < CLIENTS; c++) {
+    ClientModel& m = b.cm[size_t(c)];
+    m.enabled = true;
+    m.total = -1;
+    m.req_percent = c == stalled ? 100 : 30;
+    m.one_at_a_time = c != DMA && c != stalled;
+  }
+  b.cm[DMA].min_len = b.cm[DMA].max_len = 15;
+  b.cm[DMA].req_percent = 100;
+  b.cm[size_t(stalled)].min_len = 15;
+  b.cm[size_t(stalled)].stall_from = 2000;
+  b.cm[size_t(stalled)].stall_to = 9000;
+  b.min_latency = 200;
+  b.max_latency = 1000;
+  b.window_from = 5000;
+  b.window_to = 9000;
+  b.run_for(9000);
+
+  for (int c = 0; c < CLIENTS; c++) {
+    if (c == stalled || c == DMA) continue;
+    CHECK(b.run, b.cm[size_t(c)].window_beats > 0, "%s took no beats while %s stalled", CLIENT_NAME[c],
+          CLIENT_NAME[stalled]);
+  }
+  if (stalled != DMA) {
+    double rate = double(b.cm[DMA].window_beats) / double(b.window_to - b.window_from);
+    b.run.note("data beats per cycle while %s stalled %.3f", CLIENT_NAME[stalled], rate);
+    CHECK(b.run, rate >= 0.9, "data beats per cycle %.3f while %s stalled, below 0.9", rate, CLIENT_NAME[stalled]);
+  }
+  for (auto& m : b.cm) m.total = 0;
+  b.run_until_done(60000);
+}
+
+static void test_random(Bench& b) {
+  b.min_latency = 5;
+  b.max_latency = 1000;
+  b.error_percent = 5;
+  b.arready_percent = 70;
+  b.beat_gap_percent = 10;
+  for (int c = 0; c < CLIENTS; c++) {
+    ClientModel& m = b.cm[size_t(c)];
+    m.enabled = true;
+    m.total = c == DMA ? 1500 : 400;
+    m.req_percent = int(b.run.range(10, 100));
+    m.ready_percent = int(b.run.range(30, 100));
+    m.stall_from = b.run.range(1000, 20000);
+    m.stall_to = m.stall_from + b.run.range(0, 4000);
+  }
+  b.run_until_done(400000);
+}
+
+int main(int argc, char** argv) {
+  Run run;
+  run.test = "basic";
+  parse_args(run, argc, argv);
+  run.watchdog = 10000;
+  Bench b(run, argc, argv);
+  const std::string& t = run.test;
+  if (t == "basic") {
+    test_basic(b);
+  } else if (t == "full_rate") {
+    test_full_rate(b);
+  } else if (t == "dma_stall") {
+    test_stall(b, DMA);
+  } else if (t == "sqf_stall") {
+    test_stall(b, SQF);
+  } else if (t == "prp_stall") {
+    test_stall(b, PRP);
+  } else if (t == "random") {
+    test_random(b);
+  } else {
+    run.error("unknown test %s", t.c_str());
+  }
+  run.finish();
+}

@@ -173,6 +173,8 @@ module tn_hif_rbuf
   `TN_ASSERT_IMPL(RamWordHasRoom, read_pending_q, out_room, clk_i, rst_ni)
   `TN_ASSERT_IMPL(NoBeatWithoutCredit, in_valid_i, held < (CNT_W + 2)'(DEPTH), clk_i, rst_ni)
 
+  `TN_COVER(RbufThroughRam, ram_we, clk_i, rst_ni)
+
 `ifndef SYNTHESIS
   // Beats granted and not yet arrived, kept for the credit check only
   logic [CNT_W-1:0] in_flight_q;

@@ -436,5 +436,8 @@ module tn_hif_rd
             ar_push && (granted_client != CLIENT_DMA) && (granted_id >= rid_t'(CTRL_RIDS)), clk_i,
             rst_ni)
   `TN_COVER(StrayBeat, evt_stray_o, clk_i, rst_ni)
+  // tn_prp can have more beats in flight than its buffer holds
+  `TN_COVER(RequestWaitsForCredits, prp_rd_valid_i && ctrl_has_id && !buf_fits[CLIENT_PRP], clk_i,
+            rst_ni)
 
 endmodule

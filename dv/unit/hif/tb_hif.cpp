@@ -68,8 +68,12 @@ struct Bench {
   std::deque<int> granted;                  // in grant order, waiting for AR
   std::vector<std::deque<int>> by_id;       // host view of the reads on each ID
   int r_on_bus = -1;
+  int stray_id = -1;  // stray beat on the bus
   int min_latency = 20, max_latency = 100;
-  int error_percent = 0, arready_percent = 100, beat_gap_percent = 0;
+  int error_percent = 0, arready_percent = 100, beat_gap_percent = 0, stray_percent = 0;
+  uint64_t strays_sent = 0, stray_events = 0;
+  uint64_t reset_done = 0;  // cycle of the first edge after the last reset
+  bool clear_now = false;
   uint64_t window_from = 0, window_to = 0;
 
   Bench(Run& r, int argc, char** argv) : run(r), by_id(HOST_RIDS) {
@@ -143,7 +147,26 @@ struct Bench {
   // ----------------------------------------------------------------
   // Host R
   // ----------------------------------------------------------------
+  // A stray beat goes out only on an ID with no read open or being granted, so the unit cannot
+  // mistake it for a real one
+  bool pick_stray() {
+    if (!stray_percent || !granted.empty() || !run.chance(stray_percent)) return false;
+    for (const auto& m : cm)
+      if (m.valid) return false;
+    unsigned id = unsigned(run.range(0, HOST_RIDS - 1));
+    if (!by_id[id].empty()) return false;
+    stray_id = int(id);
+    dut->m_host_rvalid_i = 1;
+    dut->m_host_rid_i = uint8_t(id);
+    dut->m_host_rlast_i = run.chance(50);
+    dut->m_host_rresp_i = AXI_OKAY;
+    dut->m_host_ruser_i = 0;
+    return true;
+  }
+
   void drive_r() {
+    if (r_on_bus < 0 && stray_id < 0 && pick_stray()) return;
+    if (stray_id >= 0) return;
     if (r_on_bus < 0 && !run.chance(beat_gap_percent)) {
       std::vector<int> due;
       for (unsigned id = 0; id < HOST_RIDS; id++) {
@@ -173,7 +196,10 @@ struct Bench {
   // Clock
   // ----------------------------------------------------------------
   void step() {
-    for (int c = 0; c < CLIENTS; c++) offer(c);
+    dut->clr_i = clear_now;
+    for (int c = 0; c < CLIENTS; c++) {
+      if (!clear_now) offer(c);
+    }
     drive_request(SQF, dut->sqf_rd_valid_i, dut->sqf_rd_i);
     drive_request(PRP, dut->prp_rd_valid_i, dut->prp_rd_i);
     drive_request(DMA, dut->dma_rd_valid_i, dut->dma_rd_i);
@@ -200,7 +226,8 @@ struct Bench {
     bool r_fire = dut->m_host_rvalid_i && dut->m_host_rready_o;
 
     // R may wait only for the first edge after reset
-    CHECK(run, run.cycle == 0 || dut->m_host_rready_o, "host R back-pressured");
+    CHECK(run, run.cycle == reset_done || dut->m_host_rready_o, "host R back-pressured");
+    if (dut->evt_stray_o) stray_events++;
     bool any_valid = dut->sqf_rdb_valid_o || dut->prp_rdb_valid_o || dut->dma_rdb_valid_o || dut->m_host_arvalid_o;
     CHECK(run, !any_valid || dut->busy_o, "a valid is high while busy_o is low");
     CHECK(run, dut->m_host_arsize_o == 5 && dut->m_host_arburst_o == 1, "AR size or burst wrong");
@@ -213,7 +240,13 @@ struct Bench {
       if (rd_fire[c]) on_grant(c);
     }
     if (ar_fire) on_ar(ar_id, ar_addr, ar_len);
-    if (r_fire) on_r();
+    if (r_fire && stray_id >= 0) {
+      strays_sent++;
+      stray_id = -1;
+    } else if (r_fire) {
+      on_r();
+    }
+    clear_now = false;
     for (int c = 0; c < CLIENTS; c++) {
       if (rdb_fire[c]) on_beat(c, rdb[c]);
     }
@@ -331,6 +364,25 @@ struct Bench {
     }
     for (int i = 0; i < 8; i++) step();
     CHECK(run, dut->idle_o && !dut->busy_o, "not idle after every read was taken");
+    CHECK(run, stray_events == strays_sent, "%llu stray beats sent, %llu stray events",
+          (unsigned long long)strays_sent, (unsigned long long)stray_events);
+  }
+
+  // Hard reset mid-traffic. The host side is reset too, so its reads are dropped, and the clients
+  // start afresh.
+  void hard_reset() {
+    for (auto& m : cm) {
+      m.valid = false;
+      m.pending = -1;
+      m.open.clear();
+      m.outstanding = m.held_beats = 0;
+    }
+    granted.clear();
+    for (auto& q : by_id) q.clear();
+    r_on_bus = stray_id = -1;
+    strays_sent = stray_events = 0;
+    reset();
+    reset_done = run.cycle;
   }
 
   void run_for(uint64_t cycles) {
@@ -403,10 +455,48 @@ static void test_stall(Bench& b, int stalled) {
   b.run_until_done(60000);
 }
 
+// A clear between two bursts of traffic, and requests from the first cycle after it
+static void test_clear(Bench& b) {
+  for (int round = 0; round < 3; round++) {
+    for (int c = 0; c < CLIENTS; c++) {
+      ClientModel& m = b.cm[size_t(c)];
+      m.enabled = true;
+      m.total = 60;
+      m.req_percent = 100;
+      m.ready_percent = 60;
+    }
+    b.run_until_done(200000);
+    b.clear_now = true;
+    b.step();
+  }
+}
+
+// rst_ni with reads out and beats waiting in every buffer, then requests from the first cycle
+// after it
+static void test_hard_reset(Bench& b) {
+  b.min_latency = 20;
+  b.max_latency = 400;
+  for (int round = 0; round < 3; round++) {
+    for (int c = 0; c < CLIENTS; c++) {
+      ClientModel& m = b.cm[size_t(c)];
+      m.enabled = true;
+      m.total = -1;
+      m.req_percent = 100;
+      m.ready_percent = 30;
+    }
+    b.run_for(b.run.range(500, 3000));
+    CHECK(b.run, !b.dut->idle_o, "idle before the reset, so the reset tests nothing");
+    b.hard_reset();
+  }
+  for (auto& m : b.cm) m.total = 40;
+  b.run_until_done(200000);
+}
+
 static void test_random(Bench& b) {
   b.min_latency = 5;
   b.max_latency = 1000;
   b.error_percent = 5;
+  b.stray_percent = 2;
   b.arready_percent = 70;
   b.beat_gap_percent = 10;
   for (int c = 0; c < CLIENTS; c++) {
@@ -419,6 +509,8 @@ static void test_random(Bench& b) {
     m.stall_to = m.stall_from + b.run.range(0, 4000);
   }
   b.run_until_done(400000);
+  b.run.note("%llu stray beats", (unsigned long long)b.strays_sent);
+  CHECK(b.run, b.strays_sent > 0, "no stray beat was sent");
 }
 
 int main(int argc, char** argv) {
@@ -438,6 +530,10 @@ int main(int argc, char** argv) {
     test_stall(b, SQF);
   } else if (t == "prp_stall") {
     test_stall(b, PRP);
+  } else if (t == "clear") {
+    test_clear(b);
+  } else if (t == "hard_reset") {
+    test_hard_reset(b);
   } else if (t == "random") {
     test_random(b);
   } else {

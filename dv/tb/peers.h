@@ -16,6 +16,7 @@ class BufAxi {
   SparseMem mem;
   unsigned lat_min = 2, lat_max = 40;
   double bp = 0.0;
+  bool hold_write = false;  // AWREADY and WREADY low while set
   std::function<bool(uint64_t addr, bool write)> inject_err;
   uint64_t reads = 0, writes = 0;
 
@@ -99,8 +100,8 @@ class BufAxi {
   void post_edge(uint64_t now) {
     Vtn_top* t = top;
     ready_ar_ = !chance(bp);
-    ready_aw_ = !chance(bp);
-    ready_w_ = !chance(bp);
+    ready_aw_ = !chance(bp) && !hold_write;
+    ready_w_ = !chance(bp) && !hold_write;
     t->m_buf_arready_i = ready_ar_;
     t->m_buf_awready_i = ready_aw_;
     t->m_buf_wready_i = ready_w_;

@@ -9,8 +9,9 @@ one buffer per client, and it grants a read only when that buffer has room for
 all of its beats, so R never waits for a client. The write side keeps every
 write on AWID 0 and makes the order in which it accepts requests the order the
 host sees them. The three read buffers are RAMs of 1,408 beats in all (about
-387 Kbit). Besides them the state is about 4,300 flops, half of them the
-contexts of the reads in flight.
+387 Kbit). The rest of the state is in flops, the largest parts being the
+contexts of the reads in flight (2,048 bits), the output FIFOs of the read
+buffers (1,650 bits) and the write ring.
 
 The RTL is split into ``tn_hif`` (the shell and the run flag),
 ``tn_hif_rd``, ``tn_hif_rbuf`` (one client's buffer and credits),
@@ -74,9 +75,9 @@ tn_dma   1,024          64 reads of 16 beats, the data mover's limit
 The tn_sqf and tn_dma buffers hold everything those units can have in flight,
 so their credits never stop them before their own limits do. The tn_dma
 buffer is 32 KiB because that is what covers 1,000 cycles of host latency at
-one beat a cycle. If tn_dma stops taking beats (its buffer write
-channel stalls), every data read still in flight lands in its buffer, and SQE
-and list beats go on reaching tn_sqf and tn_prp.
+one beat a cycle. If tn_dma stops taking beats (its buffer write channel
+stalls), every data read still in flight lands in its buffer, and SQE and
+list beats go on reaching tn_sqf and tn_prp.
 
 A buffer is a RAM behind ``tn_ram_1r1w`` and a two-entry output FIFO in
 flops. A beat goes straight into the output FIFO when the RAM is empty, no

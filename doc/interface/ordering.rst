@@ -33,8 +33,8 @@ high in every cycle from the first clock edge after ``rst_ni`` rises. A read
 is issued on AR only when its client's buffer in tn_hif has room for all of
 its beats, so a beat always finds room, and a client that stops taking beats
 delays no other client's beats. For example, while the buffer write channel
-stalls and tn_dma stops taking data beats, an SQE read issued in that time
-returns to tn_sqf at the same speed as on an idle port.
+stalls and tn_dma stops taking data beats, the beats of an SQE read issued in
+that time reach tn_sqf two cycles after R delivers them, as on an idle port.
 
 =======  ==============================
 Client   Buffer room, beats of 32 bytes

@@ -74,6 +74,11 @@ struct Bench {
   uint64_t strays_sent = 0, stray_events = 0;
   uint64_t reset_done = 0;  // cycle of the first edge after the last reset
   bool clear_now = false;
+
+  // With gate set the unit is clocked only as tn_top does: after a cycle with busy_o or one of its
+  // input valids high
+  bool gate = false;
+  uint64_t gated_cycles = 0;
   uint64_t window_from = 0, window_to = 0;
 
   Bench(Run& r, int argc, char** argv) : run(r), by_id(HOST_RIDS) {
@@ -232,8 +237,16 @@ struct Bench {
     CHECK(run, !any_valid || dut->busy_o, "a valid is high while busy_o is low");
     CHECK(run, dut->m_host_arsize_o == 5 && dut->m_host_arburst_o == 1, "AR size or burst wrong");
 
-    dut->clk_i = 1;
-    dut->eval();
+    bool wake = dut->clr_i || dut->sqf_rd_valid_i || dut->prp_rd_valid_i || dut->dma_rd_valid_i ||
+                dut->m_host_rvalid_i;
+    if (gate && !dut->busy_o && !wake) {
+      gated_cycles++;
+      for (int c = 0; c < CLIENTS; c++) rd_fire[c] = rdb_fire[c] = false;
+      ar_fire = r_fire = false;
+    } else {
+      dut->clk_i = 1;
+      dut->eval();
+    }
     run.cycle++;
 
     for (int c = 0; c < CLIENTS; c++) {
@@ -536,6 +549,10 @@ int main(int argc, char** argv) {
     test_hard_reset(b);
   } else if (t == "random") {
     test_random(b);
+  } else if (t == "random_gated") {
+    b.gate = true;
+    test_random(b);
+    CHECK(run, b.gated_cycles > 0, "the clock was never gated");
   } else {
     run.error("unknown test %s", t.c_str());
   }

@@ -41,10 +41,14 @@ TB_TEST(review_read_isolation) {
   TB_CHECK(reads_at_hold >= 40, "8 KiB writes keep only %zu host reads outstanding", reads_at_hold);
   tr->stop = true;
 
-  // The probe waits until the host has sent every data beat it can, so its
-  // SQE beats do not share R with data and the bound needs no room for that.
+  // Buffer AW and W held
   env.buf.hold_write = true;
   uint64_t hold_start = env.now, hold_end = hold_start + 5000;
+  auto rready_low = std::make_shared<uint64_t>(0);
+  env.each_cycle = [&env, rready_low] { *rready_low += !env.top->m_host_rready_o; };
+
+  // The probe waits until the host has sent every data beat it can, so its
+  // SQE beats do not share R with data and the bound needs no room for that.
   co_await until([&env, hold_start] { return env.host.reads_outstanding() == 0 || env.now >= hold_start + 2000; });
   size_t reads_at_probe = env.host.reads_outstanding();
   uint64_t buf_writes = env.buf.writes;
@@ -76,7 +80,10 @@ TB_TEST(review_read_isolation) {
 
   // Release and finish
   co_await until([&env, hold_end] { return env.now >= hold_end; });
+  TB_CHECK(*rready_low == 0, "host RREADY low in %llu cycles of the buffer write hold",
+           (unsigned long long)*rready_low);
   env.buf.hold_write = false;
+  env.each_cycle = nullptr;
   env.host.on_ar = prev_ar;
   co_await env.wait_done(flush);
   for (auto& c : tr->cmds) co_await env.wait_done(c);

@@ -6,16 +6,46 @@ namespace tb {
 // Decode and dispatch of a Flush after its SQE arrives
 constexpr uint64_t DISPATCH_MARGIN = 64;
 
-struct SqeRead {
-  uint64_t issued = 0, due = 0;
+// A Flush rung during the hold and what became of its SQE read
+struct Probe {
+  unsigned sq = 0;
+  CmdP flush;
+  uint64_t issued = 0, due = 0, returned = 0, dispatched = 0;
+  size_t reads_at_doorbell = 0;
 };
 
-// A Flush on SQ 2 while host data beats wait for a held buffer write
-// channel. tn_cmd dispatches in order, so the writes are kept to 8 KiB at
-// depth 4: no PRP list read, and 64 reads of 512 bytes, which tn_dma plans
-// in full. The Flush then never waits behind a write chunk.
+static void check_probe(Env& env, const Probe& p, bool data_done) {
+  HostSq& sq = env.sq[p.sq];
+  uint64_t db = sq.db_cycle;
+  if (!p.dispatched) {
+    fail("Flush on SQ %u not dispatched %llu cycles after its doorbell with buffer writes held and %zu data reads "
+         "out: SQE read %s, %s",
+         p.sq, (unsigned long long)(env.now - db), p.reads_at_doorbell, p.issued ? "issued" : "not issued",
+         p.returned ? "returned" : "not returned");
+    return;
+  }
+  // With R never held by us, the host alone decides when the SQE read
+  // returns. Before the host has sent all data that is later than its
+  // latency, so that probe is bounded from the return instead.
+  uint64_t host_time = data_done ? p.due - p.issued : p.returned - p.issued;
+  uint64_t bound = 20 + host_time + DISPATCH_MARGIN;
+  std::printf("FIGURE read_isolation SQ %u doorbell to descriptor %llu cycles, bound %llu (host %s %llu), %zu host "
+              "reads out at the doorbell\n",
+              p.sq, (unsigned long long)(p.dispatched - db), (unsigned long long)bound,
+              data_done ? "read latency" : "read return", (unsigned long long)host_time, p.reads_at_doorbell);
+  TB_CHECK(!sq.db_latency.empty() && sq.db_latency.back() <= 20, "SQ %u doorbell to SQE read took %llu cycles", p.sq,
+           (unsigned long long)(sq.db_latency.empty() ? 0 : sq.db_latency.back()));
+  TB_CHECK(p.dispatched - db <= bound, "Flush on SQ %u dispatched %llu cycles after its doorbell, bound %llu", p.sq,
+           (unsigned long long)(p.dispatched - db), (unsigned long long)bound);
+}
+
+// Flushes on SQs 2 and 3 while host data beats wait for a held buffer write
+// channel, the first while data beats still arrive and the second once the
+// host has sent them all. tn_cmd dispatches in order, so the writes are kept
+// to 8 KiB at depth 4: no PRP list read, and 64 reads of 512 bytes, which
+// tn_dma plans in full. A Flush then never waits behind a write chunk.
 TB_TEST(review_read_isolation) {
-  if (!co_await bringup(env, 2, 64)) co_return;
+  if (!co_await bringup(env, 3, 64)) co_return;
   Traffic t;
   t.queues = {1};
   t.depth = 4;
@@ -24,15 +54,24 @@ TB_TEST(review_read_isolation) {
   t.min_blocks = t.max_blocks = 16;
   auto tr = start_traffic(env, t);
 
-  // Host latency of the probe's SQE read
-  auto probe = std::make_shared<SqeRead>();
+  // SQE read of each probe
+  auto probes = std::make_shared<std::array<Probe, 2>>();
+  (*probes)[0].sq = 2;
+  (*probes)[1].sq = 3;
   auto prev_ar = env.host.on_ar;
-  env.host.on_ar = [&env, prev_ar, probe](const HostRead& r) {
+  auto prev_rdone = env.host.on_rdone;
+  env.host.on_ar = [&env, prev_ar, probes](const HostRead& r) {
     prev_ar(r);
-    if (env.sq_of_addr(r.addr) == 2 && !probe->issued) {
-      probe->issued = r.issued;
-      probe->due = r.due;
-    }
+    for (auto& p : *probes)
+      if (env.sq_of_addr(r.addr) == (int)p.sq && !p.issued) {
+        p.issued = r.issued;
+        p.due = r.due;
+      }
+  };
+  env.host.on_rdone = [&env, prev_rdone, probes](const HostRead& r) {
+    prev_rdone(r);
+    for (auto& p : *probes)
+      if (env.sq_of_addr(r.addr) == (int)p.sq && !p.returned) p.returned = env.now;
   };
 
   uint64_t t0 = env.now;
@@ -41,51 +80,44 @@ TB_TEST(review_read_isolation) {
   TB_CHECK(reads_at_hold >= 40, "8 KiB writes keep only %zu host reads outstanding", reads_at_hold);
   tr->stop = true;
 
-  // Buffer AW and W held
+  // Buffer AW and W held. The ready for the next edge is already driven, so
+  // the write count is taken one cycle later.
   env.buf.hold_write = true;
   uint64_t hold_start = env.now, hold_end = hold_start + 5000;
-  auto rready_low = std::make_shared<uint64_t>(0);
-  env.each_cycle = [&env, rready_low] { *rready_low += !env.top->m_host_rready_o; };
-
-  // The probe waits until the host has sent every data beat it can, so its
-  // SQE beats do not share R with data and the bound needs no room for that.
-  co_await until([&env, hold_start] { return env.host.reads_outstanding() == 0 || env.now >= hold_start + 2000; });
-  size_t reads_at_probe = env.host.reads_outstanding();
+  co_await cycles(1);
   uint64_t buf_writes = env.buf.writes;
-  auto flush = env.submit(2, env.make_flush(1));
-  co_await until([&env, f = flush.get(), hold_end] { return f->descs > 0 || env.now >= hold_end; });
-  uint64_t seen = env.now;
-  bool dispatched = flush->descs > 0;
-  HostSq& sq = env.sq[2];
-  uint64_t db = sq.db_cycle;
-  TB_CHECK(env.buf.writes == buf_writes, "buffer write accepted while AWREADY was held low");
+  auto rready_low = std::make_shared<uint64_t>(0);
+  env.each_cycle = [&env, rready_low, probes] {
+    *rready_low += !env.top->m_host_rready_o;
+    for (auto& p : *probes)
+      if (p.flush && p.flush->descs && !p.dispatched) p.dispatched = env.now;
+  };
 
-  if (!dispatched) {
-    fail("Flush on SQ 2 not dispatched %llu cycles after its doorbell with buffer writes held and %zu data reads "
-         "out: SQE read %s, %s",
-         (unsigned long long)(seen - db), reads_at_probe, probe->issued ? "issued" : "not issued",
-         sq.fetched ? "returned" : "not returned");
-  } else {
-    uint64_t host_latency = probe->due - probe->issued;
-    uint64_t bound = 20 + host_latency + DISPATCH_MARGIN;
-    std::printf("FIGURE read_isolation doorbell to descriptor %llu cycles, bound %llu (host read latency %llu), "
-                "%zu host reads out at the hold, %zu at the doorbell\n",
-                (unsigned long long)(seen - db), (unsigned long long)bound, (unsigned long long)host_latency,
-                reads_at_hold, reads_at_probe);
-    TB_CHECK(!sq.db_latency.empty() && sq.db_latency.back() <= 20, "doorbell to SQE read took %llu cycles",
-             (unsigned long long)(sq.db_latency.empty() ? 0 : sq.db_latency.back()));
-    TB_CHECK(seen - db <= bound, "Flush on SQ 2 dispatched %llu cycles after its doorbell, bound %llu",
-             (unsigned long long)(seen - db), (unsigned long long)bound);
-  }
+  // First probe among the data beats, the second after them
+  co_await cycles(99);
+  (*probes)[0].reads_at_doorbell = env.host.reads_outstanding();
+  (*probes)[0].flush = env.submit(2, env.make_flush(1));
+  co_await until([&env, hold_start] { return env.host.reads_outstanding() == 0 || env.now >= hold_start + 2000; });
+  (*probes)[1].reads_at_doorbell = env.host.reads_outstanding();
+  (*probes)[1].flush = env.submit(3, env.make_flush(2));
+  co_await until([&env, hold_end, p = probes.get()] {
+    return ((*p)[0].dispatched && (*p)[1].dispatched) || env.now >= hold_end;
+  });
 
-  // Release and finish
+  TB_CHECK((*probes)[0].reads_at_doorbell > 0, "no data read left at the host for the first probe");
+  check_probe(env, (*probes)[0], false);
+  check_probe(env, (*probes)[1], (*probes)[1].reads_at_doorbell == 0);
   co_await until([&env, hold_end] { return env.now >= hold_end; });
+  TB_CHECK(env.buf.writes == buf_writes, "buffer write accepted while AWREADY was held low");
   TB_CHECK(*rready_low == 0, "host RREADY low in %llu cycles of the buffer write hold",
            (unsigned long long)*rready_low);
+
+  // Release and finish
   env.buf.hold_write = false;
   env.each_cycle = nullptr;
   env.host.on_ar = prev_ar;
-  co_await env.wait_done(flush);
+  env.host.on_rdone = prev_rdone;
+  for (auto& p : *probes) co_await env.wait_done(p.flush);
   for (auto& c : tr->cmds) co_await env.wait_done(c);
   co_await env.drain();
 }

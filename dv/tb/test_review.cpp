@@ -24,9 +24,9 @@ static void check_probe(Env& env, const Probe& p, bool data_done) {
          p.returned ? "returned" : "not returned");
     return;
   }
-  // With R never held by us, the host alone decides when the SQE read
-  // returns. Before the host has sent all data that is later than its
-  // latency, so that probe is bounded from the return instead.
+  // With RREADY held high the host alone decides when the SQE read returns.
+  // While data beats still compete for R that is later than the read's
+  // latency, so the first probe is bounded from the return instead.
   uint64_t host_time = data_done ? p.due - p.issued : p.returned - p.issued;
   uint64_t bound = 20 + host_time + DISPATCH_MARGIN;
   std::printf("FIGURE read_isolation SQ %u doorbell to descriptor %llu cycles, bound %llu (host %s %llu), %zu host "

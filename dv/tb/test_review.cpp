@@ -142,8 +142,8 @@ TB_TEST(review_cq_release_own) {
   if (!co_await env.create_cq(1, 16, 1)) co_return;
   if (!co_await env.create_cq(2, 4, 2)) co_return;
   auto created = std::make_shared<unsigned>(0);
-  for (unsigned k = 0; k < 10; k++) sched().spawn(create_sqs(env, 1 + 10 * k, 10 + 10 * k, 8, 1, created));
-  co_await until([&env, c = created.get()] { return *c == 100; });
+  for (unsigned k = 0; k < blocked / 10; k++) sched().spawn(create_sqs(env, 1 + 10 * k, 10 + 10 * k, 8, 1, created));
+  co_await until([c = created.get(), blocked] { return *c == blocked; });
   if (!co_await env.create_sq(other, 16, 2)) co_return;
 
   // Fill CQ 1 and leave one command on every one of its SQs

@@ -53,7 +53,18 @@ while an ID is available to it and its buffer has credits for the read (see
 below), so a request is never accepted without both. tn_dma limits its own
 number of outstanding reads, and tn_hif counts only their beats.
 
-AClient buffers and credits
+AR path
+"""""""
+
+The three clients are arbitrated round robin, one grant a cycle. The granted
+request and its ID go into a two-entry AR buffer (``tn_fifo``), whose ready
+is a registered full flag, so nothing on the host side reaches a client's
+ready combinationally. A request accepted in cycle ``t`` is on ``m_host_ar*``
+in cycle ``t + 1`` when the buffer was empty. Every read is INCR with 32-byte
+beats, ``ARLEN`` is the client's beat count minus one, and the address is
+passed through unchanged (it may be unaligned).
+
+Client buffers and credits
 """"""""""""""""""""""""""
 
 Each client has its own buffer of read beats (``tn_hif_rbuf``) and a credit
@@ -172,9 +183,9 @@ flag that raises them keeps ``busy_o`` high until then, so the gated clock
 runs for that edge.
 
 ``clr_i`` returns the ID pool, the ring, the buffers, the credits and the
-counters to their reset state in one cycle. It must come only while ``idle_o`` is high,
-because a clear with a burst open would abandon an AXI transaction, and an
-assertion checks this.
+counters to their reset state in one cycle. It must come only while ``idle_o``
+is high, because a clear with a burst open would abandon an AXI transaction,
+and an assertion checks this.
 
 =========  ======================================================
 Output     Meaning

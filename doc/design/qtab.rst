@@ -32,7 +32,9 @@ SQ exists, CQ exists   Cleared by a controller clear and by a delete
 SQ nonempty            Tail differs from the issue head
 SQ granted             Set on the grant handshake, cleared by the reserve reply
 SQ blocked             The last reserve found its CQ full, parked or out of room
-SQ class, SQ CQID      Copies of the table fields for tn_arb and the reserve
+SQ class, SQ CQID      Copies of the table fields for tn_arb, the reserve and
+                       the release of blocked SQs. The CQID copy is set when
+                       the SQ is created or loaded and cleared with exists
 CQ waiting             A post failed, and no head doorbell has come since
 CQ free                Entries the host has released and we have not posted
 CQ in flight           Commands reserved for the CQ and not yet posted
@@ -87,7 +89,8 @@ register from their handshake to their result, and one of each is taken at a
 time.
 
 Results leave stage 3 three cycles after the handshake. A doorbell accepted
-in cycle 0 changes the pending vector in cycle 4.
+in cycle 0 changes the pending vector in cycle 4, and a CQ head doorbell
+returns the SQs it releases in cycle 5.
 
 Operations
 ^^^^^^^^^^
@@ -150,11 +153,25 @@ host releases entries. The reserve adds to in flight at the end of stage 2,
 and the next reserve reads it in its stage 1 one cycle later at the earliest.
 
 **Blocked SQs.** A reserve that gets 0 because of the CQ room sets the SQ's
-blocked bit, which takes the SQ out of the pending vector. Every blocked bit
-clears when any CQ head doorbell is accepted, a CQ is created or a
-``cq_parked_i`` bit falls, and each SQ then tries again. An unblocking event
-that happens between the reserve's stage 1 and stage 3 stops it from setting
-the bit, so no SQ can miss its release.
+blocked bit, which takes the SQ out of the pending vector. A CQ releases its
+SQs when a head doorbell on it is accepted, when it is created and when its
+``cq_parked_i`` bit falls. Only the SQs bound to that CQ clear their blocked
+bit and try again, so SQs waiting on another full CQ spend no reserves.
+
+Comparing one CQ number with the CQID copy of all 129 SQs does not fit in the
+cycle of the event, so we register the CQ number first and compare in the
+next cycle. Two events can come in one cycle, one from the CQ pipeline and one
+parked bit, and both are registered. tn_cq empties at most one park list a
+cycle, so the falling parked bit is encoded as a CQ number. If more than one
+bit falls anyway, every blocked SQ is released, which costs only a retry.
+
+A reserve reads the CQ state in stage 1 and sets the blocked bit in stage 3.
+A release of its CQ that is registered while the reserve is in stage 2 or 3
+came from an event the stage 1 read did not see, so it stops the reserve from
+setting the bit and no SQ can miss its release. For example, a head doorbell
+on CQ 2 is in stage 3 in cycle 10, the compare runs in cycle 11 and SQs 3 and
+4 on CQ 2 are back in the pending vector in cycle 12. SQs 1 and 2 on CQ 1 stay
+blocked until CQ 1 is freed.
 
 **Post.** The full check and the tail advance are one operation. If the
 tail plus one (with wrap) equals the head, the post fails and sets the
@@ -213,7 +230,8 @@ one reads before the queues are created again. ``busy_o`` is high while a
 pipeline stage is full, a load, creation or firmware access is open, a drain
 event is pending, or ``cq_parked_i`` differs from our copy of it.
 
-The assertions check one reserve in stage 1, reserve counts within the grant
+The assertions check one reserve in stage 1, a reserve in stage 3 that still
+names its SQ's CQ, reserve counts within the grant
 and the CQ room, no grant of an SQ that is already granted, outstanding and
 in-flight counts that never wrap, CQ free within the CQ size, drain
 handshake stability and a pending vector only for existing SQs.

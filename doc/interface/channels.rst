@@ -109,9 +109,9 @@ Rules the channel table leaves out:
   leaves the pending vector. Free entries are the CQ size minus one minus
   the entries posted and not released by the head doorbell.
 - An SQ whose CQ is waiting or has parked completions gets a zero-count
-  reserve and leaves the pending vector. Every such SQ comes back when any
-  CQ leaves that state, and is blocked again by its next reserve if its own
-  CQ is still blocked.
+  reserve and leaves the pending vector. It comes back when its own CQ
+  takes a head doorbell, is created or loses its last parked completion,
+  and stays out while any other CQ does so.
 - Where a doorbell is invalid for several reasons, the reported reason is
   the first of: no queue, value out of range, CQ head past the tail.
 - Create I/O SQ with CQID 0, or with a CQ that does not exist, completes

@@ -155,9 +155,13 @@ module tn_qtab
   logic [NUM_Q-1:0] sq_exists;
   free_t [NUM_Q-1:0] cq_free;
   inflight_t [NUM_Q-1:0] cq_inflight;
-  logic cq_unblock, unblock;
+  logic cq_unblock;
+  qidx_t cq_unblock_cqidx;
   logic sq_busy, cq_busy;
   logic [NUM_Q-1:0] cq_parked_q;
+  logic [NUM_Q-1:0] parked_fall;
+  logic parked_fall_any, parked_fall_many;
+  qidx_t parked_fall_cqidx;
 
   // Doorbells before the controller is ready are taken and dropped
   assign sq_db_valid = db_valid_i && rdy_i && !db_i.cq;
@@ -175,8 +179,21 @@ module tn_qtab
   assign rb_ready_o = sq_rb_ready || cq_rb_ready;
   assign rb_accept = rb_valid_i && rb_ready_o;
 
-  assign unblock = cq_unblock || |(cq_parked_q & ~cq_parked_i);
   assign cq_blocked = cq_waiting | cq_parked_q;
+
+  // CQs whose parked list emptied. tn_cq empties one list a cycle, so we
+  // encode the bit as a CQ number with an OR per index bit, and release every
+  // blocked SQ in the cycle where more than one bit falls.
+  assign parked_fall = cq_parked_q & ~cq_parked_i;
+  assign parked_fall_any = |parked_fall;
+  for (genvar b = 0; b < QIDX_W; b++) begin : g_fall_index
+    logic [NUM_Q-1:0] with_bit;
+    for (genvar q = 0; q < NUM_Q; q++) begin : g_queue
+      assign with_bit[q] = parked_fall[q] && 1'(q >> b);
+    end
+    assign parked_fall_cqidx[b] = |with_bit;
+  end
+  assign parked_fall_many = |(parked_fall & ~({{(NUM_Q - 1) {1'b0}}, 1'b1} << parked_fall_cqidx));
 
   tn_qtab_sq u_sq (
       .clk_i         (clk_i),
@@ -212,7 +229,9 @@ module tn_qtab
       .cq_blocked_i  (cq_blocked),
       .cq_free_i     (cq_free),
       .cq_inflight_i (cq_inflight),
-      .unblock_i     (unblock),
+      .release_i     ({parked_fall_any, cq_unblock}),
+      .release_cq_i  ({parked_fall_cqidx, cq_unblock_cqidx}),
+      .release_all_i (parked_fall_many),
       .grant_set_i   (grant_set_i),
       .grant_qid_i   (grant_qid_i),
       .take_valid_o  (take_valid),
@@ -264,6 +283,7 @@ module tn_qtab
       .free_o        (cq_free),
       .inflight_o    (cq_inflight),
       .unblock_o     (cq_unblock),
+      .unblock_cq_o  (cq_unblock_cqidx),
       .busy_o        (cq_busy)
   );
 

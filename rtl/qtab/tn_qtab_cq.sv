@@ -54,6 +54,7 @@ module tn_qtab_cq
     output free_t     [NUM_Q-1:0] free_o,
     output inflight_t [NUM_Q-1:0] inflight_o,
     output logic                  unblock_o,
+    output qidx_t                 unblock_cq_o,
     output logic                  busy_o
 );
 
@@ -456,6 +457,7 @@ module tn_qtab_cq
   assign free_o = free_q;
   assign inflight_o = inflight_q;
   assign unblock_o = p3_head_moved || p3_created;
+  assign unblock_cq_o = p3_qidx;
   assign busy_o = p1_valid_q || p2_valid_q || p3_valid_q;
 
   // ------------------------------------------------------------------

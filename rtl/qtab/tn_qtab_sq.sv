@@ -6,7 +6,9 @@
 // takes it again from the write one stage ahead, so back-to-back operations
 // on one queue see each other. A reserve is held at the input while stage 1
 // holds a reserve or an operation on the same queue, because its limits are
-// prepared in stage 1 from the CQ counters.
+// prepared in stage 1 from the CQ counters. A blocked SQ is released only by
+// an event of its own CQ, which we register and compare with every SQ's CQ
+// binding in the next cycle.
 module tn_qtab_sq
   import tn_pkg::*;
   import tn_qtab_pkg::*;
@@ -51,7 +53,9 @@ module tn_qtab_sq
     input logic      [NUM_Q-1:0] cq_blocked_i,
     input free_t     [NUM_Q-1:0] cq_free_i,
     input inflight_t [NUM_Q-1:0] cq_inflight_i,
-    input logic                  unblock_i,
+    input logic      [      1:0] release_i,
+    input qidx_t     [      1:0] release_cq_i,
+    input logic                  release_all_i,
 
     input logic grant_set_i,
     input qid_t grant_qid_i,
@@ -105,8 +109,44 @@ module tn_qtab_sq
   count_t p2_avail_q, p2_wrap_q, p2_page_q, p2_room_q;
   logic p2_wrap_near_q;
   logic p2_room_zero_q, p3_room_zero_q;
-  logic p2_unblocked_q, p3_unblocked_q;
+  logic p3_unblocked_q;
+  qidx_t p3_cqidx_q;
   haddr_t p2_addr_q;
+
+  // ------------------------------------------------------------------
+  // CQ events that release blocked SQs
+  // ------------------------------------------------------------------
+  logic [1:0] release_q;
+  qidx_t [1:0] release_cq_q;
+  logic release_all_q;
+  logic [NUM_Q-1:0] release_sq;
+
+  function automatic logic release_hit(qidx_t cqidx);
+    return release_all_q || (release_q[0] && (release_cq_q[0] == cqidx))
+        || (release_q[1] && (release_cq_q[1] == cqidx));
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_q <= '0;
+      release_all_q <= 1'b0;
+    end else if (clr_i) begin
+      release_q <= '0;
+      release_all_q <= 1'b0;
+    end else begin
+      release_q <= release_i;
+      release_all_q <= release_all_i;
+    end
+  end
+
+  // The CQ numbers are qualified by the valid bits
+  always_ff @(posedge clk_i) begin
+    release_cq_q <= release_cq_i;
+  end
+
+  for (genvar q = 0; q < NUM_Q; q++) begin : g_release
+    assign release_sq[q] = release_hit(cqidx_q[q]);
+  end
 
   // ------------------------------------------------------------------
   // Stage 0: pick an operation and read the table
@@ -434,22 +474,16 @@ module tn_qtab_sq
       p2_valid_q <= 1'b0;
       p3_valid_q <= 1'b0;
       p4_valid_q <= 1'b0;
-      p2_unblocked_q <= 1'b0;
-      p3_unblocked_q <= 1'b0;
     end else if (clr_i) begin
       p1_valid_q <= 1'b0;
       p2_valid_q <= 1'b0;
       p3_valid_q <= 1'b0;
       p4_valid_q <= 1'b0;
-      p2_unblocked_q <= 1'b0;
-      p3_unblocked_q <= 1'b0;
     end else begin
       p1_valid_q <= sel_valid;
       p2_valid_q <= p1_valid_q;
       p3_valid_q <= p2_valid_q;
       p4_valid_q <= p4_valid_q || p3_valid_q;
-      p2_unblocked_q <= unblock_i;
-      p3_unblocked_q <= p2_unblocked_q || unblock_i;
     end
   end
 
@@ -480,6 +514,8 @@ module tn_qtab_sq
       p3_result_q <= p2_result;
       p3_dirty_q <= p2_dirty;
       p3_room_zero_q <= p2_room_zero_q;
+      p3_cqidx_q <= p2_cqidx_q;
+      p3_unblocked_q <= release_hit(p2_cqidx_q);
     end
     if (p3_valid_q) begin
       p4_qidx_q  <= p3_args_q.qidx;
@@ -492,9 +528,14 @@ module tn_qtab_sq
   // ------------------------------------------------------------------
   logic p3_set_blocked;
   logic p3_created;
+  logic p3_released;
+  logic [NUM_Q-1:0] blocked_d;
 
-  assign p3_set_blocked = p3_valid_q && (p3_op_q == SQ_OP_RSV) && p3_room_zero_q
-      && !p3_unblocked_q && (p3_result_q.count == '0);
+  // A release of the reserve's CQ while the reserve was in stage 2 or 3
+  // came after its stage 1 read the CQ state, so the SQ is not blocked.
+  assign p3_released = p3_unblocked_q || release_hit(p3_cqidx_q);
+  assign p3_set_blocked = p3_valid_q && (p3_op_q == SQ_OP_RSV) && p3_room_zero_q && !p3_released
+      && (p3_result_q.count == '0);
   assign p3_created = p3_valid_q && p3_dirty_q && (p3_op_q inside {SQ_OP_CREATE, SQ_OP_LOAD, SQ_OP_RB});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -513,6 +554,8 @@ module tn_qtab_sq
       prio_q     <= '{default: PRIO_URGENT};
       cqidx_q    <= '0;
     end else begin
+      blocked_q <= blocked_d;
+
       if (grant_set_i && !qid_bad(grant_qid_i)) begin
         granted_q[qid_index(grant_qid_i)] <= 1'b1;
       end
@@ -525,20 +568,19 @@ module tn_qtab_sq
         nonempty_q[p3_args_q.qidx] <= p3_entry_q.exists
             && (p3_entry_q.word.tail != p3_entry_q.word.issue_head);
         prio_q[p3_args_q.qidx] <= p3_entry_q.word.prio;
-        cqidx_q[p3_args_q.qidx] <= qid_index(p3_entry_q.word.cqid);
+        cqidx_q[p3_args_q.qidx] <= p3_entry_q.exists ? qid_index(p3_entry_q.word.cqid) : '0;
       end
+    end
+  end
 
-      // A CQ event releases every blocked SQ, and each retries its reserve
-      if (unblock_i) begin
-        blocked_q <= '0;
-      end else begin
-        if (p3_set_blocked) begin
-          blocked_q[p3_args_q.qidx] <= 1'b1;
-        end
-        if (p3_created) begin
-          blocked_q[p3_args_q.qidx] <= 1'b0;
-        end
-      end
+  // Released SQs retry their reserve
+  always_comb begin
+    blocked_d = blocked_q & ~release_sq;
+    if (p3_set_blocked) begin
+      blocked_d[p3_args_q.qidx] = 1'b1;
+    end
+    if (p3_created) begin
+      blocked_d[p3_args_q.qidx] = 1'b0;
     end
   end
 
@@ -553,11 +595,15 @@ module tn_qtab_sq
   assign exists_o = exists_q;
   assign ready_o = exists_q & nonempty_q & ~granted_q & ~blocked_q;
   assign prio_o = prio_q;
-  assign busy_o = p1_valid_q || p2_valid_q || p3_valid_q;
+  assign busy_o = p1_valid_q || p2_valid_q || p3_valid_q || (|release_q) || release_all_q;
 
   // ------------------------------------------------------------------
   // Checks
   // ------------------------------------------------------------------
+  `TN_ASSERT(
+      SqReserveOwnCq,
+      !(p3_valid_q && p3_op_q == SQ_OP_RSV && exists_q[p3_args_q.qidx] && !p3_args_q.bad) || (p3_cqidx_q == cqidx_q[p3_args_q.qidx]),
+      clk_i, rst_ni)
   `TN_ASSERT(SqOneReserveInStage1,
              !(sel_valid && sel_op == SQ_OP_RSV && p1_valid_q && p1_op_q == SQ_OP_RSV), clk_i,
              rst_ni)

@@ -520,7 +520,7 @@ struct Bench {
   void set_parked(unsigned c, bool value) {
     if (parked_in[c] != value) parked_change[c] = run.cycle;
     if (parked_in[c] != value && getenv("TB_TRACE")) run.note("cq_parked_i[%u] = %d", c, value);
-    if (parked_in[c] && !value) release_blocked();
+    if (parked_in[c] && !value) release_blocked(c);
     parked_in[c] = value;
   }
 
@@ -536,27 +536,26 @@ struct Bench {
     return 1;
   }
 
-  // An SQ turned away by a blocked CQ may come back once any CQ unblocks, takes a head
-  // doorbell or is created, because a cheap design clears every SQ's blocked flag then.
+  // An SQ turned away by a blocked CQ may come back once its own CQ unblocks, takes a
+  // head doorbell or is created. It stays out of the vector while any other CQ does so.
   bool was_blocked[NQ] = {};
 
-  uint64_t last_release = 0;
+  uint64_t last_release[NQ] = {};
 
-  void release_blocked() {
-    if (getenv("TB_TRACE")) run.note("release blocked SQs");
-    for (int q = 0; q < NQ; q++) sq[q].zero_while_blocked = false;
+  void release_blocked(unsigned c) {
+    if (getenv("TB_TRACE")) run.note("release SQs blocked on CQ %u", c);
+    for (int q = 0; q < NQ; q++)
+      if (sq[q].cqid == c) sq[q].zero_while_blocked = false;
     global_change = run.cycle;
-    last_release = run.cycle;
+    last_release[c] = run.cycle;
   }
 
   void track_unblock() {
-    bool any = false;
     for (int c = 0; c < NQ; c++) {
       bool now = cq_blocked(c);
-      if (was_blocked[c] && !now) any = true;
+      if (was_blocked[c] && !now) release_blocked(c);
       was_blocked[c] = now;
     }
-    if (any) release_blocked();
   }
 
   void check_pending_vector() {
@@ -635,7 +634,8 @@ struct Bench {
     s.granted = false;
     // A release while the reserve was in the pipeline keeps the SQ in the vector. The
     // doorbell behind a release may still be in its own pipeline at the reserve's handshake.
-    if (count == 0 && cq_blocked(s.cqid) && last_release + LAG < e.taken) s.zero_while_blocked = true;
+    if (count == 0 && cq_blocked(s.cqid) && last_release[s.cqid] + LAG < e.taken)
+      s.zero_while_blocked = true;
     if (getenv("TB_TRACE"))
       run.note("reserve reply SQ %u count %u (expected %u..%u) CQ %u waiting %d parked %d room %u", e.qid,
                count, e.count_lo, e.count_hi, s.cqid, cq[s.cqid].waiting, parked_in[s.cqid], cq_room(s.cqid));
@@ -673,7 +673,7 @@ struct Bench {
       dberr_exp.push_back(dberr_bits(CQ_HEAD, true, qid, value));
     } else {
       c.head = value;
-      release_blocked();
+      release_blocked(qid);
       if (c.waiting) {
         c.waiting = false;
         drain_exp.push_back(qid);
@@ -763,7 +763,7 @@ struct Bench {
         return;
       }
       qop_exp.push_back(mk_status(SCT_GENERIC, SC_SUCCESS));
-      release_blocked();
+      release_blocked(qid);
       c = Cq();
       c.exists = true;
       c.base = base;
@@ -1410,6 +1410,62 @@ static void test_cq_post(Bench& b) {
 }
 
 // A full CQ takes its own SQs out of the pending vector and leaves the others alone
+// SQs blocked on a full CQ stay out of the vector while another CQ is freed
+static void test_release_own_cq(Bench& b) {
+  const unsigned on_a[] = {1, 2}, on_b[] = {3, 4};
+  b.admin_load(15, 15, b.random_base(), b.random_base());
+  b.create_cq(1, b.random_base(), 3, 1, true);
+  b.create_cq(2, b.random_base(), 3, 2, true);
+  for (unsigned q : on_a) b.create_sq(q, b.random_base(), 63, 1, 0);
+  for (unsigned q : on_b) b.create_sq(q, b.random_base(), 63, 2, 0);
+  b.settle();
+
+  // Fill both CQs, then one more post each sets the waiting bit
+  b.doorbell(false, 1, 3);
+  b.doorbell(false, 3, 3);
+  b.settle();
+  reserve_n(b, 1, 3);
+  reserve_n(b, 3, 3);
+  for (int i = 0; i < 3; i++) {
+    b.post(1, false);
+    b.post(2, false);
+  }
+  b.settle();
+  b.post(1, false);
+  b.post(2, false);
+  b.settle();
+
+  // Each SQ gets work, and its first reserve comes back empty
+  for (unsigned q = 1; q <= 4; q++) b.doorbell(false, q, 8);
+  b.settle();
+  for (unsigned q = 1; q <= 4; q++) {
+    if (from_port(b.dut->sq_pending_o, NQ).bit(q)) {
+      unsigned n = grant_and_reserve(b, q, 8);
+      CHECK(b.run, n == 0, "SQ %u reserved %u entries on a full CQ", q, n);
+    }
+  }
+  Bits pend = from_port(b.dut->sq_pending_o, NQ);
+  for (unsigned q = 1; q <= 4; q++) CHECK(b.run, !pend.bit(q), "SQ %u pending on a full CQ", q);
+
+  // The host frees CQ 2. SQs 3 and 4 come back, and SQs 1 and 2 stay out.
+  b.doorbell(true, 2, 3);
+  b.settle();
+  for (int i = 0; i < 60; i++) {
+    b.step();
+    pend = from_port(b.dut->sq_pending_o, NQ);
+    for (unsigned q : on_a)
+      CHECK(b.run, !pend.bit(q), "SQ %u on full CQ 1 pending again after CQ 2 was freed", q);
+    for (unsigned q : on_b) CHECK(b.run, pend.bit(q), "SQ %u not pending after CQ 2 was freed", q);
+  }
+  CHECK(b.run, grant_and_reserve(b, 3, 8) == 5, "SQ 3 not served after CQ 2 was freed");
+
+  // Then CQ 1, and its SQs return
+  b.doorbell(true, 1, 3);
+  b.settle();
+  pend = from_port(b.dut->sq_pending_o, NQ);
+  for (unsigned q : on_a) CHECK(b.run, pend.bit(q), "SQ %u not pending after CQ 1 was freed", q);
+}
+
 static void test_cq_blocked(Bench& b) {
   b.admin_load(15, 15, b.random_base(), b.random_base());
   b.create_cq(1, b.random_base(), 3, 1, true);
@@ -1744,6 +1800,8 @@ int main(int argc, char** argv) {
     test_fdone_sqh(b);
   } else if (t == "cq_post") {
     test_cq_post(b);
+  } else if (t == "release_own_cq") {
+    test_release_own_cq(b);
   } else if (t == "cq_blocked") {
     test_cq_blocked(b);
   } else if (t == "max_size") {

@@ -99,6 +99,7 @@ struct Bench {
   // Results
   unsigned accepted[NQ] = {}, written_sq[NQ] = {}, dec_count[NQ] = {};
   unsigned written_cq[NQ] = {}, accepted_cq[NQ] = {};
+  std::vector<unsigned> write_cqs;  // CQ of every CQE written, in write order
   unsigned expected_irq[256] = {};
   std::vector<unsigned> write_order[NQ];  // tags per CQ in CQE order
   std::vector<unsigned> accept_order[NQ];
@@ -483,6 +484,7 @@ struct Bench {
     written_sq[sqid]++;
     written_cq[w.cq]++;
     write_order[w.cq].push_back(unsigned(tag));
+    write_cqs.push_back(unsigned(w.cq));
     if (check_order) {
       size_t k = write_order[w.cq].size() - 1;
       CHECK(run, k < accept_order[w.cq].size() && accept_order[w.cq][k] == unsigned(tag),
@@ -747,6 +749,39 @@ static void test_drain_fair(Bench& b) {
   b.settle();
 }
 
+// Two CQs drain at once, and their CQEs interleave
+static void test_drain_two_cqs(Bench& b) {
+  const unsigned cqs[] = {1, 2};
+  b.check_order = true;
+  std::vector<int> tags;
+  for (unsigned c : cqs) {
+    b.make_cq(c, 31, c, true);
+    for (int i = 0; i < 51; i++) tags.push_back(b.fetch(c + 10, c));
+  }
+  b.settle(10);
+  complete_all(b, tags);
+  b.settle();
+  for (unsigned c : cqs) CHECK(b.run, b.parked_now(c) == 20, "CQ %u: %u parked, expected 20", c, b.parked_now(c));
+
+  // The host frees both at once. Until one list is empty, neither CQ gets
+  // more than two CQEs in a row.
+  b.write_cqs.clear();
+  for (unsigned c : cqs) b.host_reap(c, true);
+  b.settle();
+  CHECK(b.run, b.write_cqs.size() == 40, "%zu parked CQEs written, expected 40", b.write_cqs.size());
+  unsigned drained[NQ] = {}, run_length = 0, longest = 0;
+  for (size_t i = 0; i < b.write_cqs.size(); i++) {
+    unsigned c = b.write_cqs[i];
+    if (drained[cqs[0]] == 20 || drained[cqs[1]] == 20) break;
+    drained[c]++;
+    run_length = (i > 0 && b.write_cqs[i - 1] == c) ? run_length + 1 : 1;
+    longest = std::max(longest, run_length);
+  }
+  CHECK(b.run, longest <= 2, "one CQ drained %u entries in a row while the other waited", longest);
+  CHECK(b.run, drained[cqs[0]] >= 18 && drained[cqs[1]] >= 18,
+        "CQ 1 drained %u and CQ 2 %u when the first list emptied", drained[cqs[0]], drained[cqs[1]]);
+}
+
 // Parked completions keep their tags and are counted until written
 static void test_parked_tags(Bench& b) {
   b.make_cq(6, 2, 6, false);
@@ -932,6 +967,8 @@ int main(int argc, char** argv) {
     test_drain_race(b);
   } else if (t == "drain_fair") {
     test_drain_fair(b);
+  } else if (t == "drain_two_cqs") {
+    test_drain_two_cqs(b);
   } else if (t == "parked_tags") {
     test_parked_tags(b);
   } else if (t == "retention") {

@@ -48,9 +48,9 @@ of that pass (1 on the first pass after creation). SQHD is the SQ's consumed
 head at the time the CQE was posted. It never passes an SQ entry whose fetch
 has not returned, together with every older entry of that SQ. For one SQ,
 SQHD never moves backwards from one CQE to the next in slot order. A CQE's
-SQHD is also past the command's own entry, except when an older entry of the
-same SQ was still being read when the command completed. A later CQE of that
-SQ then covers both entries.
+SQHD is also past the command's own entry, except when the read that fetched
+the command, or an older read of the same SQ, had not fully returned when
+the command completed. A later CQE of that SQ then covers both entries.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -106,16 +106,17 @@ one unit may rely on them at its ports.
 - A CQ post's full check, tail advance and waiting bit are one operation.
   A head doorbell that finds the waiting bit set clears it and sends one
   drain event.
-- tn_sqf presents the fetch-done of a fetch within a few cycles of its
-  last beat, once every older fetch of that SQ has returned, and tn_qtab
-  takes a waiting fetch-done ahead of a waiting SQ head read. A command
-  needs more cycles than that from its SQE's arrival to its SQ head read
-  (decode, completion request, completion-info read), so its SQHD covers
-  its own entry unless an older fetch of the SQ is still out. This rests on
-  pipeline depth and no assertion checks it. The top-level host model frees
-  SQ slots only by SQHD, so an SQHD that lagged at the end of a run would
-  show as a stalled test. A lagging SQHD would stall a host that waits for
-  SQ space with no CQE left to come.
+- tn_sqf presents the fetch-done of a fetch two cycles after its last
+  beat, once every older fetch of that SQ has returned, and keeps its
+  fetch-done valid without a gap while more fetches are ready. tn_qtab
+  takes a waiting fetch-done ahead of a waiting SQ head read. tn_cq reads
+  the SQ head at least two cycles after it takes the completion request,
+  so a command that completes after its fetch and every older fetch of its
+  SQ have arrived reads the head after that fetch-done. This rests on
+  pipeline depth, not on an interlock. The top-level testbench checks it at
+  every SQ head read: the fetch-done of the command's fetch has been taken
+  by tn_qtab, unless that fetch or an older fetch of the SQ had not fully
+  arrived when tn_cq took the completion request.
 - The drain event and the post answers may reach tn_cq in any order. A
   drain attempt that finds the CQ full stops the drain of its CQ only if no
   drain event has arrived since that attempt was picked.

@@ -158,9 +158,9 @@ SQs when a head doorbell on it is accepted, when it is created and when its
 ``cq_parked_i`` bit falls. Only the SQs bound to that CQ clear their blocked
 bit and try again, so SQs waiting on another full CQ spend no reserves.
 
-Comparing one CQ number with the CQID copy of all 129 SQs does not fit in the
-cycle of the event, so we register the CQ number first and compare in the
-next cycle. Two events can come in one cycle, one from the CQ pipeline and one
+Every SQ compares its CQID copy with the CQ number of the event, 129 compares
+of 8 bits. To keep them off the path that produces the event, we register the
+CQ number first and compare in the next cycle. Two events can come in one cycle, one from the CQ pipeline and one
 parked bit, and both are registered. tn_cq empties at most one park list a
 cycle, so the falling parked bit is encoded as a CQ number. If more than one
 bit falls anyway, every blocked SQ is released, which costs only a retry.
@@ -228,13 +228,14 @@ Clear, power and checks
 drain bits and the held requests. The tables keep their contents, which no
 one reads before the queues are created again. ``busy_o`` is high while a
 pipeline stage is full, a load, creation or firmware access is open, a drain
-event is pending, or ``cq_parked_i`` differs from our copy of it.
+event is pending, a CQ release is registered, or ``cq_parked_i`` differs from
+our copy of it.
 
 The assertions check one reserve in stage 1, a reserve in stage 3 that still
-names its SQ's CQ, reserve counts within the grant
-and the CQ room, no grant of an SQ that is already granted, outstanding and
-in-flight counts that never wrap, CQ free within the CQ size, drain
-handshake stability and a pending vector only for existing SQs.
+names its SQ's CQ, reserve counts within the grant and the CQ room, no grant
+of an SQ that is already granted, outstanding and in-flight counts that never
+wrap, CQ free within the CQ size, drain handshake stability and a pending
+vector only for existing SQs.
 
 Limits
 ^^^^^^

@@ -520,7 +520,15 @@ struct Bench {
   void set_parked(unsigned c, bool value) {
     if (parked_in[c] != value) parked_change[c] = run.cycle;
     if (parked_in[c] != value && getenv("TB_TRACE")) run.note("cq_parked_i[%u] = %d", c, value);
-    if (parked_in[c] && !value) release_blocked(c);
+    // tn_qtab releases every blocked SQ when two parked bits fall in one cycle
+    if (parked_in[c] && !value) {
+      if (last_parked_fall == run.cycle) {
+        for (unsigned q = 0; q < unsigned(NQ); q++) release_blocked(q);
+      } else {
+        release_blocked(c);
+      }
+      last_parked_fall = run.cycle;
+    }
     parked_in[c] = value;
   }
 
@@ -541,6 +549,7 @@ struct Bench {
   bool was_blocked[NQ] = {};
 
   uint64_t last_release[NQ] = {};
+  uint64_t last_parked_fall = ~0ull;
 
   void release_blocked(unsigned c) {
     if (getenv("TB_TRACE")) run.note("release SQs blocked on CQ %u", c);
@@ -1458,6 +1467,26 @@ static void test_release_own_cq(Bench& b) {
     for (unsigned q : on_b) CHECK(b.run, pend.bit(q), "SQ %u not pending after CQ 2 was freed", q);
   }
   CHECK(b.run, grant_and_reserve(b, 3, 8) == 5, "SQ 3 not served after CQ 2 was freed");
+
+  // Two parked lists empty in one cycle, and the SQs of both CQs return
+  b.create_cq(3, b.random_base(), 15, 3, true);
+  b.create_cq(4, b.random_base(), 15, 4, true);
+  b.create_sq(5, b.random_base(), 63, 3, 0);
+  b.create_sq(6, b.random_base(), 63, 4, 0);
+  b.settle();
+  b.set_parked(3, true);
+  b.set_parked(4, true);
+  b.doorbell(false, 5, 2);
+  b.doorbell(false, 6, 2);
+  b.settle();
+  for (unsigned q = 5; q <= 6; q++)
+    if (from_port(b.dut->sq_pending_o, NQ).bit(q))
+      CHECK(b.run, grant_and_reserve(b, q, 8) == 0, "SQ %u reserved entries on a parked CQ", q);
+  b.set_parked(3, false);
+  b.set_parked(4, false);
+  b.settle();
+  pend = from_port(b.dut->sq_pending_o, NQ);
+  for (unsigned q = 5; q <= 6; q++) CHECK(b.run, pend.bit(q), "SQ %u not pending after its CQ drained", q);
 
   // Then CQ 1, and its SQs return
   b.doorbell(true, 1, 3);

@@ -188,6 +188,7 @@ module tn_cmd
       .WIDTH(SQE_W)
   ) u_ctx (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .ret_i  (ret_i),
       .we_i   (sqe_valid_i && sqe_ready_o),
       .waddr_i(sqe_i.tag[TAG_IDX_W-1:0]),

@@ -80,6 +80,7 @@ module tn_cmd_prog
       .WIDTH(ENT_W)
   ) u_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .ret_i  (ret_i),
       .we_i   (advance),
       .waddr_i(stage_op_q.tag[$clog2(NUM_TAGS)-1:0]),

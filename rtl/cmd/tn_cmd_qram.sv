@@ -72,6 +72,7 @@ module tn_cmd_qram #(
       .WIDTH(WIDTH)
   ) u_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .ret_i  (ret_i),
       .we_i   (push),
       .waddr_i(wptr_q),

@@ -146,6 +146,7 @@ module tn_cmd_resp
       .WIDTH($bits(slot_rec_t))
   ) u_rec (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .ret_i  (ret_i),
       .we_i   (swr_valid_i),
       .waddr_i(swr_slot_i[SLOT_IDX_W-1:0]),

@@ -208,6 +208,7 @@ module tn_cq
       .WIDTH($bits(info_t))
   ) u_info (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .ret_i  (ret_i),
       .we_i   (cinfo_valid_i),
       .waddr_i(TAG_IDX_W'(cinfo_i.tag)),

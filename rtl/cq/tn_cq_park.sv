@@ -100,6 +100,7 @@ module tn_cq_park
       .WIDTH(TAG_W)
   ) u_link (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .ret_i  (ret_i),
       .we_i   (link_we),
       .waddr_i(TAG_IDX_W'(link_waddr)),
@@ -114,6 +115,7 @@ module tn_cq_park
       .WIDTH(RECORD_W)
   ) u_record (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .ret_i  (ret_i),
       .we_i   (append_valid_i),
       .waddr_i(TAG_IDX_W'(append_tag_i)),

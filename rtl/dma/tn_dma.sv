@@ -125,6 +125,7 @@ module tn_dma
       .WIDTH($bits(desc_t))
   ) u_desc (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .ret_i  (ret_i),
       .we_i   (desc_we && !ret_i),
       .waddr_i(dmac_i.slot[$clog2(NUM_SLOTS)-1:0]),

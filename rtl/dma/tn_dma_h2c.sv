@@ -238,6 +238,7 @@ module tn_dma_h2c
       .WIDTH($bits(track_t))
   ) u_track (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .ret_i  (ret_i),
       .we_i   (plan_step && !ret_i),
       .waddr_i(track_free_idx),

@@ -98,6 +98,7 @@ module tn_dma_rfifo #(
       .WIDTH(WIDTH)
   ) u_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .ret_i  (ret_i),
       .we_i   (push && !ret_i),
       .waddr_i(wptr_q),

@@ -274,6 +274,7 @@ module tn_irq
       .WIDTH(32)
   ) u_addr_lo (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .ret_i  (ret_i),
       .we_i   (table_write && (rb_word == WORD_ADDR_LO)),
       .waddr_i(table_waddr),
@@ -288,6 +289,7 @@ module tn_irq
       .WIDTH(32)
   ) u_addr_hi (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .ret_i  (ret_i),
       .we_i   (table_write && (rb_word == WORD_ADDR_HI)),
       .waddr_i(table_waddr),
@@ -302,6 +304,7 @@ module tn_irq
       .WIDTH(32)
   ) u_data (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .ret_i  (ret_i),
       .we_i   (table_write && (rb_word == WORD_DATA)),
       .waddr_i(table_waddr),

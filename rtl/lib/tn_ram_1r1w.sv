@@ -10,6 +10,7 @@ module tn_ram_1r1w #(
     localparam int unsigned AW = (DEPTH > 1) ? unsigned'($clog2(DEPTH)) : 1
 ) (
     input  logic             clk_i,
+    input  logic             rst_ni,
     input  logic             ret_i,
     input  logic             we_i,
     input  logic [   AW-1:0] waddr_i,
@@ -218,7 +219,9 @@ module tn_ram_1r1w #(
 `endif
 
   // Checks
-  `TN_ASSERT(RamWaddrInRange, !we_i || (32'(waddr_i) < DEPTH), clk_i, 1'b1)
-  `TN_ASSERT(RamRaddrInRange, !re_i || (32'(raddr_i) < DEPTH), clk_i, 1'b1)
+  // The storage has no reset, and rst_ni only holds these checks off until
+  // the callers' address flops have been reset. Synthesis drops it with them.
+  `TN_ASSERT(RamWaddrInRange, !we_i || (32'(waddr_i) < DEPTH), clk_i, rst_ni)
+  `TN_ASSERT(RamRaddrInRange, !re_i || (32'(raddr_i) < DEPTH), clk_i, rst_ni)
 
 endmodule

@@ -8,6 +8,7 @@ module tn_ram_1rw #(
     localparam int unsigned AW = (DEPTH > 1) ? unsigned'($clog2(DEPTH)) : 1
 ) (
     input  logic             clk_i,
+    input  logic             rst_ni,
     input  logic             ret_i,
     input  logic             en_i,
     input  logic             we_i,
@@ -216,6 +217,8 @@ module tn_ram_1rw #(
 `endif
 
   // Checks
-  `TN_ASSERT(RamAddrInRange, !en_i || (32'(addr_i) < DEPTH), clk_i, 1'b1)
+  // The storage has no reset, and rst_ni only holds these checks off until
+  // the callers' address flops have been reset. Synthesis drops it with them.
+  `TN_ASSERT(RamAddrInRange, !en_i || (32'(addr_i) < DEPTH), clk_i, rst_ni)
 
 endmodule

@@ -243,6 +243,7 @@ module tn_prp
         .WIDTH(64)
     ) u_ram (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .ret_i  (ret_i),
         .we_i   (bank_we[b] && !ret_i),
         .waddr_i(bank_waddr[b]),

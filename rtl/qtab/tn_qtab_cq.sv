@@ -153,6 +153,7 @@ module tn_qtab_cq
       .WIDTH(WORD_W)
   ) u_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .ret_i  (ret_i),
       .we_i   (p3_valid_q && p3_dirty_q && !ret_i),
       .waddr_i(p3_args_q.qidx),

@@ -234,6 +234,7 @@ module tn_sqf
       .WIDTH(HALF_W)
   ) u_half_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .ret_i  (ret_i),
       .we_i   (beat_accept && !beat_odd),
       .waddr_i(beat_fidx),

@@ -60,6 +60,7 @@ module tn_sqf_tags
       .WIDTH(TAG_W)
   ) u_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .ret_i  (ret_i),
       .we_i   (push_ram),
       .waddr_i(wptr_q),

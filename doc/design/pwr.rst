@@ -41,7 +41,7 @@ decision.
 Q-channel
 ^^^^^^^^^
 
-``qreqn_i`` goes through tn_sync with reset value 1. Q_REQUEST lasts one
+``qreqn_i`` goes through tn_sync with reset value 0. Q_REQUEST lasts one
 cycle and decides: accept when ``aspm_idle_q`` and this cycle is quiet,
 deny otherwise. A doorbell that raced the request has either been taken in
 the last Q_RUN cycle (then tn_regs is busy) or is still on AWVALID (then
@@ -66,11 +66,27 @@ retention, and Q_RUN in the next. With a power controller that answers in
 four cycles, a doorbell to a stopped instance is taken eight cycles after
 AWVALID rises.
 
+Reset puts the state in Q_STOPPED with ``qacceptn_q`` low, which is the
+device reset of the AMBA Low Power Interface Specification, so the power
+controller finds the instance stopped and the usual exit brings it up.
+The synchronizer must reset to 0 to match. With 1 it would show QREQn high
+for the first two cycles whatever the pin does, and a controller holding
+``qreqn_i`` low through reset would see us leave Q_STOPPED, then fall into
+Q_REQUEST and deny. With 0 we wait the two synchronizer cycles and leave
+only on a real high. That adds two cycles to the exit after a reset.
+
+``in_reset_q`` keeps every gate open for the first edge after the internal
+reset, so ``ram_ret_q`` resets to 0 and goes high with that edge. A RAM is
+never in retention in a cycle whose edge reaches its unit's logic. The
+ports stay closed through all of this because ``pwr_run_q`` resets to 0 and
+rises only with Q_RUN.
+
 Checks
 ^^^^^^
 
 Assertions check that accept and deny are never low together, that every
-gate is closed in Q_STOPPED, that retention and stopped go together, that
-READY is never opened while accepted, and that an accept only happens on a
-quiet cycle after the threshold. Cover points mark an accept, a deny and a
-wake request in Q_STOPPED.
+gate is closed in Q_STOPPED apart from the first cycle after reset, that
+retention and stopped go together, that READY is never opened while
+accepted, and that an accept only happens on a quiet cycle after the
+threshold. Cover points mark an accept, a deny and a wake request in
+Q_STOPPED.

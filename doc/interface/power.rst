@@ -63,6 +63,23 @@ cycle in Q_EXIT, where retention ends, and is back in Q_RUN with
 that cycle too. From ``qreqn_i`` rising to Q_RUN takes four ``clk_i``
 cycles.
 
+The block leaves reset in Q_STOPPED, as the AMBA Low Power Interface
+Specification asks of a Q-channel device in reset. While ``rst_ni`` holds
+it in reset, ``qacceptn_o`` and ``qdeny_o`` are low and ``qactive_o`` is
+high. The clock gates stay open in reset and in the first cycle after the
+internal reset ends, so that every gated flop sees an edge, and from the
+second cycle the gates are closed and the RAMs are in retention as in any
+Q_STOPPED cycle. The device then waits for the synchronized ``qreqn_i`` to
+be high and leaves through Q_EXIT as described above. If ``qreqn_i`` is
+already high when the internal reset ends, the first Q_RUN cycle is the
+fifth cycle after that end, six ``clk_i`` edges after ``rst_ni`` rises.
+``qacceptn_o`` and READY on the register ports rise together in it, so an
+access presented in that cycle is accepted in it. If ``qreqn_i`` is low,
+the device stays in Q_STOPPED until it rises and reaches Q_RUN four cycles
+after that, as after any wake. A power controller that wants a freshly
+reset instance to stay stopped only has to hold ``qreqn_i`` low through the
+reset.
+
 ``qactive_o`` is high while any of the following holds:
 
 - the previous cycle was not quiet in the first two senses above (a
@@ -78,7 +95,8 @@ register, because with the clock stopped no register could see a host
 access, an FLR or an MSI-X unmask. This is the only combinational path from
 an input to an output of the block, and it has its own timing constraint.
 In Q_STOPPED the registered flag is 0, since the device only stops when the
-instance is quiet.
+instance is quiet. The one exception is the first cycle after reset, when
+the flag still holds its reset value of 1.
 
 Wake latency
 ~~~~~~~~~~~~

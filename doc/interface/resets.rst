@@ -102,16 +102,18 @@ Ports during and after a reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 While ``rst_ni`` holds the block in reset, no port accepts a transfer:
-every ready output is low and every valid output is low. The internal reset
-ends two ``clk_i`` edges after the pin rises. In the first cycle after it
-ends, the AXI4-Lite READY outputs and ``apb_pready_o`` are still low, so an
-access presented in that cycle is accepted one cycle later. The other ports
-are ready as their units allow. In reset and in the first cycle after it,
-``qacceptn_o`` is high, ``qdeny_o`` low, ``qactive_o`` high and
-``aspm_idle_o``, ``fw_irq_o`` and ``flr_done_o`` low. ``qreqn_i`` should be
-high when reset ends. If it is low, the block treats it as a new
-quiescence request, which is denied because the idle timer has only just
-started.
+every ready output is low and every valid output is low. In reset,
+``qacceptn_o``, ``qdeny_o``, ``aspm_idle_o``, ``fw_irq_o`` and
+``flr_done_o`` are low and ``qactive_o`` is high. The internal reset ends
+two ``clk_i`` edges after the pin rises, and the Q-channel device is then in
+Q_STOPPED (see Power). The AXI4-Lite READY outputs and ``apb_pready_o`` stay
+low until its first Q_RUN cycle, which is also the first cycle with
+``qacceptn_o`` high. With ``qreqn_i`` high when the internal reset ends,
+that is the fifth cycle after the end, and a BAR0 or APB access presented
+in it is accepted in it. With ``qreqn_i`` low, the block stays in
+Q_STOPPED, and READY rises four cycles after ``qreqn_i`` does. The other
+ports have nothing outstanding after a reset and are ready as their units
+allow once the block runs.
 
 During an FLR or controller reset every port keeps its protocol. The
 back-end descriptor port and the buffer master issue nothing new after step

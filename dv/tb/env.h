@@ -236,7 +236,7 @@ class Env {
         {"m_host_awvalid_o", t->m_host_awvalid_o}, {"m_host_wvalid_o", t->m_host_wvalid_o},
         {"m_buf_arvalid_o", t->m_buf_arvalid_o},   {"m_buf_awvalid_o", t->m_buf_awvalid_o},
         {"m_buf_wvalid_o", t->m_buf_wvalid_o},     {"be_desc_valid_o", t->be_desc_valid_o},
-        {"be_cancel_valid_o", t->be_cancel_valid_o}, {"qacceptn_o low", !t->qacceptn_o},
+        {"be_cancel_valid_o", t->be_cancel_valid_o}, {"qacceptn_o", t->qacceptn_o},
         {"qdeny_o", t->qdeny_o},                   {"qactive_o low", !t->qactive_o},
         {"aspm_idle_o", t->aspm_idle_o},           {"fw_irq_o", t->fw_irq_o},
         {"flr_done_o", t->flr_done_o}};

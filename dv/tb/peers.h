@@ -563,8 +563,10 @@ class QChan {
   }
   // The clock restarts when the power controller raises qreqn_i again
   bool clock_stopped() const { return state == STOPPED; }
+  // The device leaves reset in Q_STOPPED. We hold qreqn_i high through
+  // reset, so it exits at once and we wait for qacceptn_o as after a wake.
   void reset() {
-    state = RUN;
+    state = EXIT;
     wake_count_ = 0;
   }
 

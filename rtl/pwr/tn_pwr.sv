@@ -4,7 +4,9 @@
 // of hysteresis after. We count consecutive quiet cycles for the ASPM hint
 // and accept a Q-channel request only once that count has reached the
 // programmed threshold. In the stopped state every gate is closed, the RAMs
-// are held in retention and the bus ports are told to hold READY low.
+// are held in retention and the bus ports are told to hold READY low. Reset
+// leaves us stopped with QACCEPTn low, as the Q-channel device reset asks,
+// and we run only after the synchronized QREQn has been seen high.
 module tn_pwr
   import tn_pkg::*;
 (
@@ -87,8 +89,11 @@ module tn_pwr
   end
 
   // Activity
+  // The synchronizer resets low to match the stopped state we reset into.
+  // A high reset value would look like a QREQn rise in the first cycle and
+  // take us out of Q_STOPPED while the pin may still be low.
   tn_sync #(
-      .RESET_VALUE(1'b1)
+      .RESET_VALUE(1'b0)
   ) u_qreqn_sync (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
@@ -170,11 +175,12 @@ module tn_pwr
   end
 
   // The handshake outputs come straight from flops so that the power
-  // controller never sees a decode glitch.
+  // controller never sees a decode glitch. Retention starts one cycle after
+  // reset, because the gates are still open for that cycle's edge.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q    <= Q_RUN;
-      qacceptn_q <= 1'b1;
+      state_q    <= Q_STOPPED;
+      qacceptn_q <= 1'b0;
       qdeny_q    <= 1'b0;
       pwr_run_q  <= 1'b0;
       ram_ret_q  <= 1'b0;
@@ -194,7 +200,8 @@ module tn_pwr
 
   // Checks
   `TN_ASSERT(PwrAcceptOrDeny, qacceptn_o || !qdeny_o, clk_i, rst_ni)
-  `TN_ASSERT(PwrGatesClosedWhenStopped, (state_q != Q_STOPPED) || (unit_en == '0), clk_i, rst_ni)
+  `TN_ASSERT(PwrGatesClosedWhenStopped, (state_q != Q_STOPPED) || in_reset_q || (unit_en == '0),
+             clk_i, rst_ni)
   `TN_ASSERT(PwrRetentionOnlyStopped, !ram_ret_o || (state_q == Q_STOPPED), clk_i, rst_ni)
   `TN_ASSERT(PwrNoRunWhileAccepted, qacceptn_o || !pwr_run_o, clk_i, rst_ni)
   `TN_ASSERT_IMPL(PwrAcceptOnlyIdle, (state_q == Q_REQUEST) && (state_d == Q_STOPPED),

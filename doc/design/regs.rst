@@ -6,7 +6,9 @@ the NVMe controller registers (CC, AQA, ASQ, ACQ, with CAP and VS as
 constants and CSTS taken from tn_ctl) and the firmware globals at APB 0x000
 to 0x0FF. Everything else is forwarded: doorbells go to tn_qtab as events,
 and the MSI-X table and the firmware windows go out on the register bus to
-their owners.
+their owners. The registers themselves and their read multiplexers are in
+``tn_regs_file``, and tn_regs keeps the two bus front ends, the doorbell
+FIFO and the register-bus engine.
 
 AXI4-Lite side
 ^^^^^^^^^^^^^^
@@ -83,8 +85,10 @@ Resets and power
 
 ``flr_clr_i`` zeroes CC, AQA, ASQ and ACQ. ``clr_i`` keeps them and only
 empties the doorbell FIFO. The firmware registers change only on
-``rst_ni``. All READY outputs are low while ``pwr_run_i`` is low and in the
-first cycle after reset, and a new APB transfer does not start then either.
+``rst_ni``. All READY outputs are low while ``pwr_run_i`` is low, and a new
+APB transfer does not start then either. ``pwr_run_i`` is low from reset
+until the first Q_RUN cycle, which also keeps the ports closed after a
+reset.
 An APB access ends only in a cycle in which PREADY is high. An access
 whose answer is ready in the one cycle of a Q-channel request, when
 ``pwr_run_i`` is low, keeps its answer and ends a cycle later, so it is

@@ -1,1 +1,2 @@
+tn_regs_file.sv
 tn_regs.sv

@@ -1,10 +1,11 @@
 // Controller registers and the two register buses
 //
-// BAR0 arrives on AXI4-Lite and firmware on APB. The NVMe registers and the
-// firmware globals live here, doorbell writes go to tn_qtab through a small
-// FIFO so the write response never waits on the table, and everything else
-// is forwarded on the register bus. One register-bus access is in flight at
-// a time, shared round robin between AXI writes, AXI reads and APB.
+// BAR0 arrives on AXI4-Lite and firmware on APB. Accesses to the NVMe
+// registers and the firmware globals go to tn_regs_file, doorbell writes go
+// to tn_qtab through a small FIFO so the write response never waits on the
+// table, and everything else is forwarded on the register bus. One
+// register-bus access is in flight at a time, shared round robin between AXI
+// writes, AXI reads and APB.
 module tn_regs
   import tn_pkg::*;
 (
@@ -87,17 +88,6 @@ module tn_regs
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam int unsigned DB_FIFO_DEPTH = 4;
-  localparam int unsigned EVT_W = $bits(fw_evt_t);
-  localparam logic [31:0] FW_ID = 32'h544E_0100;
-  localparam logic [15:0] COAL_TICK_RESET = 16'd48000;
-  localparam logic [3:0] HYST_RESET = 4'd2;
-  localparam logic [15:0] IDLE_THR_RESET = 16'd256;
-
-  // CAP: MQES, CQR, AMS = weighted round robin with urgent, TO = 10 s
-  localparam logic [31:0] CAP_LO = {8'h14, 5'd0, 2'b01, 1'b1, 16'(MQES)};
-  // CAP: CSS = NVM command set
-  localparam logic [31:0] CAP_HI = 32'h0000_0020;
-  localparam logic [31:0] VS_VALUE = 32'h0002_0000;
 
   // Register bus sources and targets
   typedef enum logic [1:0] {
@@ -111,31 +101,6 @@ module tn_regs
   localparam int unsigned T_CMD = 1;
   localparam int unsigned T_CTL = 2;
   localparam int unsigned T_IRQ = 3;
-
-  // ------------------------------------------------------------------
-  // Host registers
-  // ------------------------------------------------------------------
-  cc_t cc_q;
-  aqa_t aqa_q;
-  logic [HADDR_W-1:PAGE_SHIFT] asq_q;
-  logic [HADDR_W-1:PAGE_SHIFT] acq_q;
-
-  // ------------------------------------------------------------------
-  // Firmware registers
-  // ------------------------------------------------------------------
-  logic [EVT_W-1:0] evt_status_q, evt_status_d;
-  logic [EVT_W-1:0] evt_clear;
-  logic [EVT_W-1:0] evt_enable_q;
-  dberr_t dberr_info_q;
-  logic fw_irq_q;
-  logic [BADDR_W-1:PAGE_SHIFT] slot_base_q;
-  logic [7:0] slot_count_q;
-  logic [2:0] arb_ab_q;
-  logic [7:0] arb_lpw_q, arb_mpw_q, arb_hpw_q;
-  logic [7:0] coal_thr_q, coal_time_q;
-  logic [15:0] coal_tick_q;
-  logic [ 3:0] pwr_hyst_q;
-  logic [15:0] pwr_idle_thr_q;
 
   // ------------------------------------------------------------------
   // AXI4-Lite front end
@@ -190,24 +155,12 @@ module tn_regs
   logic [$clog2(DB_FIFO_DEPTH+1)-1:0] db_count;
   db_evt_t db_in;
 
-  logic live_q;
-  logic open_ports;
-
   // ==================================================================
   // AXI4-Lite write channel
   // ==================================================================
-  // Ports stay closed until the first cycle after reset
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      live_q <= 1'b0;
-    end else begin
-      live_q <= 1'b1;
-    end
-  end
-
-  assign open_ports = pwr_run_i && live_q;
-  assign s_axil_awready_o = open_ports && !aw_full_q;
-  assign s_axil_wready_o = open_ports && !w_full_q;
+  // pwr_run_i is low from reset until the first Q_RUN cycle
+  assign s_axil_awready_o = pwr_run_i && !aw_full_q;
+  assign s_axil_wready_o = pwr_run_i && !w_full_q;
 
   assign wr_ready = aw_full_q && w_full_q && !b_valid_q;
   assign wr_local = (aw_addr_q[BAR_AW-1:12] == 2'b00);
@@ -279,39 +232,12 @@ module tn_regs
   // ==================================================================
   // AXI4-Lite read channel
   // ==================================================================
-  assign s_axil_arready_o = open_ports && !ar_full_q;
+  assign s_axil_arready_o = pwr_run_i && !ar_full_q;
 
   assign rd_ready = ar_full_q && !r_valid_q;
   assign rd_remote = ar_addr_q[BAR_AW-1];
   assign rd_local_do = rd_ready && !rd_remote;
   assign rd_done = rd_local_do || (eng_rsp && (eng_src_q == SRC_AXR));
-
-  always_comb begin
-    bar_rdata = '0;
-    if (ar_addr_q[BAR_AW-1:12] == 2'b00) begin
-      case (ar_addr_q[11:2])
-        10'h000: bar_rdata = CAP_LO;
-        10'h001: bar_rdata = CAP_HI;
-        10'h002: bar_rdata = VS_VALUE;
-        10'h005: begin
-          bar_rdata[0]     = cc_q.en;
-          bar_rdata[6:4]   = cc_q.css;
-          bar_rdata[10:7]  = cc_q.mps;
-          bar_rdata[13:11] = cc_q.ams;
-          bar_rdata[15:14] = cc_q.shn;
-          bar_rdata[19:16] = cc_q.iosqes;
-          bar_rdata[23:20] = cc_q.iocqes;
-        end
-        10'h007: bar_rdata = 32'(csts_i);
-        10'h009: bar_rdata = {4'd0, aqa_q.acqs, 4'd0, aqa_q.asqs};
-        10'h00A: bar_rdata = {asq_q[31:PAGE_SHIFT], 12'd0};
-        10'h00B: bar_rdata = asq_q[HADDR_W-1:32];
-        10'h00C: bar_rdata = {acq_q[31:PAGE_SHIFT], 12'd0};
-        10'h00D: bar_rdata = acq_q[HADDR_W-1:32];
-        default: bar_rdata = '0;
-      endcase
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -340,60 +266,8 @@ module tn_regs
   end
 
   assign s_axil_rvalid_o = r_valid_q;
-  assign s_axil_rdata_o  = r_data_q;
-  assign s_axil_rresp_o  = RESP_OKAY;
-
-  // ==================================================================
-  // Host register writes
-  // ==================================================================
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cc_q  <= '0;
-      aqa_q <= '0;
-      asq_q <= '0;
-      acq_q <= '0;
-    end else if (flr_clr_i) begin
-      cc_q  <= '0;
-      aqa_q <= '0;
-      asq_q <= '0;
-      acq_q <= '0;
-    end else if (wr_local_do) begin
-      case (aw_addr_q[11:2])
-        10'h005: begin
-          // Only EN clears and SHN changes are taken unless the controller
-          // is fully disabled, so a reset in progress can't be re-enabled.
-          if (!cc_q.en && !csts_i.rdy) begin
-            cc_q.en     <= w_data_q[0];
-            cc_q.css    <= w_data_q[6:4];
-            cc_q.mps    <= w_data_q[10:7];
-            cc_q.ams    <= w_data_q[13:11];
-            cc_q.shn    <= w_data_q[15:14];
-            cc_q.iosqes <= w_data_q[19:16];
-            cc_q.iocqes <= w_data_q[23:20];
-          end else begin
-            cc_q.en  <= cc_q.en && w_data_q[0];
-            cc_q.shn <= w_data_q[15:14];
-          end
-        end
-        10'h009: begin
-          if (!cc_q.en) begin
-            aqa_q.asqs <= w_data_q[11:0];
-            aqa_q.acqs <= w_data_q[27:16];
-          end
-        end
-        10'h00A: if (!cc_q.en) asq_q[31:PAGE_SHIFT] <= w_data_q[31:PAGE_SHIFT];
-        10'h00B: if (!cc_q.en) asq_q[HADDR_W-1:32] <= w_data_q;
-        10'h00C: if (!cc_q.en) acq_q[31:PAGE_SHIFT] <= w_data_q[31:PAGE_SHIFT];
-        10'h00D: if (!cc_q.en) acq_q[HADDR_W-1:32] <= w_data_q;
-        default: ;
-      endcase
-    end
-  end
-
-  assign cc_o = cc_q;
-  assign aqa_o = aqa_q;
-  assign asq_o = {asq_q, 12'd0};
-  assign acq_o = {acq_q, 12'd0};
+  assign s_axil_rdata_o = r_data_q;
+  assign s_axil_rresp_o = RESP_OKAY;
 
   // ==================================================================
   // APB
@@ -416,50 +290,13 @@ module tn_regs
   end
 
   assign apb_mapped = apb_global || (apb_target != '0);
-  assign apb_start = apb_psel_i && !apb_busy_q && open_ports;
+  assign apb_start = apb_psel_i && !apb_busy_q && pwr_run_i;
   // The access ends only when PREADY is seen. PREADY is held low in the
   // Q-channel request cycle, and ending the access there would run it again.
   assign apb_finish = apb_psel_i && apb_penable_i && apb_pready_o;
 
   assign fw_write = apb_start && apb_global && apb_pwrite_i;
   assign fw_word = apb_paddr_i[7:2];
-
-  always_comb begin
-    fw_rdata = '0;
-    fw_err   = 1'b0;
-    case (fw_word)
-      6'h00:   fw_rdata = FW_ID;
-      6'h01:   fw_rdata = 32'(evt_status_q);
-      6'h02:   fw_rdata = 32'(evt_enable_q);
-      6'h03:   fw_rdata = 32'(dberr_info_q);
-      6'h04:   fw_rdata = {slot_base_q[31:PAGE_SHIFT], 12'd0};
-      6'h05:   fw_rdata = 32'(slot_base_q[BADDR_W-1:32]);
-      6'h06:   fw_rdata = 32'(slot_count_q);
-      6'h07:   fw_rdata = {arb_hpw_q, arb_mpw_q, arb_lpw_q, 5'd0, arb_ab_q};
-      6'h08:   fw_rdata = {16'd0, coal_time_q, coal_thr_q};
-      6'h09:   fw_rdata = {16'd0, coal_tick_q};
-      6'h0A:   fw_rdata = {pwr_idle_thr_q, 12'd0, pwr_hyst_q};
-      6'h0B:   fw_rdata = 32'(csts_i);
-      6'h0C:   fw_rdata = cc_view(cc_q);
-      default: fw_err = 1'b1;
-    endcase
-    if (apb_pwrite_i) begin
-      fw_rdata = '0;
-    end
-  end
-
-  function automatic logic [31:0] cc_view(cc_t cc);
-    logic [31:0] word;
-    word        = '0;
-    word[0]     = cc.en;
-    word[6:4]   = cc.css;
-    word[10:7]  = cc.mps;
-    word[13:11] = cc.ams;
-    word[15:14] = cc.shn;
-    word[19:16] = cc.iosqes;
-    word[23:20] = cc.iocqes;
-    return word;
-  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -484,7 +321,7 @@ module tn_regs
           apb_remote_q <= 1'b1;
         end else begin
           apb_done_q  <= 1'b1;
-          apb_rdata_q <= apb_global ? fw_rdata : '0;
+          apb_rdata_q <= (apb_global && !apb_pwrite_i) ? fw_rdata : '0;
           apb_err_q   <= !apb_mapped || (apb_global && fw_err);
         end
       end else if (eng_rsp && (eng_src_q == SRC_APB)) begin
@@ -499,86 +336,41 @@ module tn_regs
     end
   end
 
-  assign apb_pready_o = apb_done_q && pwr_run_i;
-  assign apb_prdata_o = apb_rdata_q;
+  assign apb_pready_o  = apb_done_q && pwr_run_i;
+  assign apb_prdata_o  = apb_rdata_q;
   assign apb_pslverr_o = apb_err_q;
 
   // ==================================================================
-  // Firmware registers
+  // Register file
   // ==================================================================
-  // A new event wins over a clear of the same bit
-  assign evt_clear = (fw_write && (fw_word == 6'h01)) ? apb_pwdata_i[EVT_W-1:0] : '0;
-  assign evt_status_d = (evt_status_q & ~evt_clear) | EVT_W'(fw_evt_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      evt_status_q   <= '0;
-      evt_enable_q   <= '0;
-      dberr_info_q   <= '0;
-      fw_irq_q       <= 1'b0;
-      slot_base_q    <= '0;
-      slot_count_q   <= 8'(NUM_SLOTS);
-      arb_ab_q       <= '0;
-      arb_lpw_q      <= '0;
-      arb_mpw_q      <= '0;
-      arb_hpw_q      <= '0;
-      coal_thr_q     <= '0;
-      coal_time_q    <= '0;
-      coal_tick_q    <= COAL_TICK_RESET;
-      pwr_hyst_q     <= HYST_RESET;
-      pwr_idle_thr_q <= IDLE_THR_RESET;
-    end else begin
-      evt_status_q <= evt_status_d;
-      fw_irq_q     <= (evt_status_d & evt_enable_q) != '0;
-
-      // Keep the first invalid doorbell since bit 0 was cleared
-      if (dberr_valid_i && !(evt_status_q[0] && !evt_clear[0])) begin
-        dberr_info_q <= dberr_i;
-      end
-
-      if (fw_write) begin
-        case (fw_word)
-          6'h02:   evt_enable_q <= apb_pwdata_i[EVT_W-1:0];
-          6'h04:   slot_base_q[31:PAGE_SHIFT] <= apb_pwdata_i[31:PAGE_SHIFT];
-          6'h05:   slot_base_q[BADDR_W-1:32] <= apb_pwdata_i[BADDR_W-33:0];
-          6'h06: begin
-            if (!csts_i.rdy && (apb_pwdata_i != '0) && (apb_pwdata_i <= NUM_SLOTS)) begin
-              slot_count_q <= apb_pwdata_i[7:0];
-            end
-          end
-          6'h07: begin
-            arb_ab_q  <= apb_pwdata_i[2:0];
-            arb_lpw_q <= apb_pwdata_i[15:8];
-            arb_mpw_q <= apb_pwdata_i[23:16];
-            arb_hpw_q <= apb_pwdata_i[31:24];
-          end
-          6'h08: begin
-            coal_thr_q  <= apb_pwdata_i[7:0];
-            coal_time_q <= apb_pwdata_i[15:8];
-          end
-          6'h09:   coal_tick_q <= apb_pwdata_i[15:0];
-          6'h0A: begin
-            pwr_hyst_q     <= apb_pwdata_i[3:0];
-            pwr_idle_thr_q <= apb_pwdata_i[31:16];
-          end
-          default: ;
-        endcase
-      end
-    end
-  end
-
-  assign fw_irq_o = fw_irq_q;
-
-  assign arb_cfg_o = '{
-          wrr: (cc_q.ams == 3'd1),
-          hpw: arb_hpw_q,
-          mpw: arb_mpw_q,
-          lpw: arb_lpw_q,
-          ab: arb_ab_q
-      };
-  assign coal_cfg_o = '{tick_cycles: coal_tick_q, time_ticks: coal_time_q, thr: coal_thr_q};
-  assign slot_cfg_o = '{base: {slot_base_q, 12'd0}, count: slot_count_q};
-  assign pwr_cfg_o = '{hyst: pwr_hyst_q, idle_thr: pwr_idle_thr_q};
+  tn_regs_file u_file (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flr_clr_i    (flr_clr_i),
+      .host_write_i (wr_local_do),
+      .host_waddr_i (aw_addr_q[11:2]),
+      .host_wdata_i (w_data_q),
+      .host_raddr_i (ar_addr_q[BAR_AW-1:2]),
+      .host_rdata_o (bar_rdata),
+      .fw_write_i   (fw_write),
+      .fw_word_i    (fw_word),
+      .fw_wdata_i   (apb_pwdata_i),
+      .fw_rdata_o   (fw_rdata),
+      .fw_err_o     (fw_err),
+      .fw_irq_o     (fw_irq_o),
+      .cc_o         (cc_o),
+      .csts_i       (csts_i),
+      .aqa_o        (aqa_o),
+      .asq_o        (asq_o),
+      .acq_o        (acq_o),
+      .arb_cfg_o    (arb_cfg_o),
+      .coal_cfg_o   (coal_cfg_o),
+      .slot_cfg_o   (slot_cfg_o),
+      .pwr_cfg_o    (pwr_cfg_o),
+      .dberr_valid_i(dberr_valid_i),
+      .dberr_i      (dberr_i),
+      .fw_evt_i     (fw_evt_i)
+  );
 
   // ==================================================================
   // Register bus engine
@@ -696,10 +488,6 @@ module tn_regs
   `TN_ASSERT(RegsNoStrayRsp, (target_rsp_valid & ~(eng_target_q &{NUM_TARGETS{eng_sent_q}})) == '0,
              clk_i, rst_ni)
   `TN_ASSERT(RegsBusyTargetKnown, !eng_busy_q || (eng_target_q != '0), clk_i, rst_ni)
-  `TN_ASSERT(RegsSlotCountInRange, (slot_count_q != '0) && (slot_count_q <= 8'(NUM_SLOTS)), clk_i,
-             rst_ni)
-  `TN_ASSERT(RegsAdminBaseAligned, (asq_o[PAGE_SHIFT-1:0] == '0) && (acq_o[PAGE_SHIFT-1:0] == '0),
-             clk_i, rst_ni)
   `TN_ASSERT(RegsDbFifoInRange, 32'(db_count) <= DB_FIFO_DEPTH, clk_i, rst_ni)
   `TN_COVER(RegsPartialStrobe, s_axil_wvalid_i && s_axil_wready_o && (s_axil_wstrb_i != 4'hF),
             clk_i, rst_ni)

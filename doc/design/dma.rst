@@ -18,8 +18,9 @@ buffer lanes by ``(buffer address - host address) mod 32``, with a single
 32-byte rotator per direction.
 
 The RTL is ``tn_dma`` (intake, descriptor RAM, event merge),
-``tn_dma_h2c``, ``tn_dma_c2h`` and ``tn_dma_rfifo``, a FIFO in a
-``tn_ram_1r1w`` with a two-entry output buffer.
+``tn_dma_h2c`` with its slot writer ``tn_dma_h2c_wr``, ``tn_dma_c2h`` and
+``tn_dma_rfifo``, a FIFO in a ``tn_ram_1r1w`` with a two-entry output
+buffer.
 
 Host to slot
 ^^^^^^^^^^^^
@@ -38,7 +39,9 @@ beats of different reads may interleave freely. With 64 trackers we keep 64
 reads of 512 bytes in flight, which tn_hif fits on its 60 shared IDs.
 
 Each host beat goes through a three-stage pipeline: tracker lookup, lane
-masks and slot beat number, then rotation and the buffer write. When the
+masks and slot beat number, then rotation and the buffer write. The last
+stage is ``tn_dma_h2c_wr``, which reports each write and each finished read
+back to the chunk table. When the
 host address and the buffer address of a read have the same offset mod 32,
 every host beat is exactly one buffer beat and is written at once. When
 they differ, a host beat fills the top of one buffer beat and the bottom of

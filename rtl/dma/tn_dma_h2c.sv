@@ -1,11 +1,11 @@
 // Host to slot mover
 //
 // Each chunk's host segments are cut into reads of up to 512 bytes, one per
-// 512-byte host block. Every returned beat is rotated to its buffer lanes
-// and written at once, merged with what the read's previous beat left over
-// when the lanes do not line up. Reads complete out of order, so per-read
-// state sits in a tracker indexed by the read context, and a chunk is
-// reported once its reads are back and every buffer write is answered.
+// 512-byte host block. Every returned beat is placed in its slot and passed
+// to tn_dma_h2c_wr, which writes it to the buffer at once. Reads complete
+// out of order, so per-read state sits in a tracker indexed by the read
+// context, and a chunk is reported once its reads are back and every buffer
+// write is answered.
 module tn_dma_h2c
   import tn_pkg::*;
 (
@@ -251,7 +251,7 @@ module tn_dma_h2c
   // ------------------------------------------------------------------
   // Beat pipeline
   // ------------------------------------------------------------------
-  // Tracker lookup, then rotation and buffer write
+  // Tracker lookup and lane placement, then the slot writer
   logic s1_valid_q;
   data_t s1_data_q;
   track_idx_t s1_track_q;
@@ -259,71 +259,31 @@ module tn_dma_h2c
   logic s1_bad_q;
   logic [3:0] s1_beat_q;
 
-  logic s2_valid_q;
-  data_t s2_data_q;
-  track_idx_t s2_track_q;
-  chunk_idx_t s2_chunk_q;
-  logic s2_last_q;
-  logic s2_bad_q;
-  logic [LANE_W-1:0] s2_rot_q;
-  logic [BEAT_W-1:0] s2_beat_q;
-  strb_t s2_mask0_q;
-  strb_t s2_mask1_q;
-  logic s2_second_q;
-
-  typedef struct packed {
-    chunk_idx_t id;
-    baddr_t addr;
-    logic two;
-  } aw_t;
-
-  typedef struct packed {
-    data_t data;
-    strb_t strb;
-    logic  last;
-  } w_t;
-
-  aw_t aw_in, aw_out;
-  w_t w_in, w_out;
-  logic aw_out_valid;
-  logic w_out_valid;
-  logic [1:0] aw_count;
-  logic [1:0] w_count;
-
   logic s1_move;
-  logic s2_done;
-  logic s2_push_aw;
-  logic s2_push_w;
-  logic aw_in_ready;
-  logic w_in_ready;
+  logic wr_ready;
+  logic wr_busy;
+  logic wr_idle;
+  chunk_idx_t wr_chunk;
+  chunk_idx_t wr_carry_chunk;
+  logic wr_read_done;
+  logic wr_bad;
+  logic wr_write;
+  chunk_idx_t wr_write_chunk;
 
-  assign s1_move = s1_valid_q && (!s2_valid_q || s2_done);
+  assign s1_move = s1_valid_q && wr_ready;
   assign hrdb_ready_o = !s1_valid_q || s1_move;
   assign beat_take = hrdb_valid_i && hrdb_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s1_valid_q  <= 1'b0;
-      s2_valid_q  <= 1'b0;
-      s2_second_q <= 1'b0;
+      s1_valid_q <= 1'b0;
     end else if (clr_i) begin
-      s1_valid_q  <= 1'b0;
-      s2_valid_q  <= 1'b0;
-      s2_second_q <= 1'b0;
+      s1_valid_q <= 1'b0;
     end else begin
       if (beat_take) begin
         s1_valid_q <= 1'b1;
       end else if (s1_move) begin
         s1_valid_q <= 1'b0;
-      end
-      if (s1_move) begin
-        s2_valid_q  <= 1'b1;
-        s2_second_q <= 1'b0;
-      end else if (s2_done) begin
-        s2_valid_q  <= 1'b0;
-        s2_second_q <= 1'b0;
-      end else if (s2_push_aw && aw_in.two) begin
-        s2_second_q <= 1'b1;
       end
     end
   end
@@ -359,17 +319,6 @@ module tn_dma_h2c
       s1_bad_q   <= (hrdb_i.resp != HRESP_OK);
       s1_beat_q  <= track_beat_q[beat_track];
     end
-    if (s1_move) begin
-      s2_data_q  <= s1_data_q;
-      s2_track_q <= s1_track_q;
-      s2_chunk_q <= track_rdata.chunk;
-      s2_last_q  <= s1_last_q;
-      s2_bad_q   <= s1_bad_q;
-      s2_rot_q   <= s1_rot;
-      s2_beat_q  <= s1_pos[BEAT_W+4:5];
-      s2_mask0_q <= s1_rot_mask & s1_upper;
-      s2_mask1_q <= s1_rot_mask & ~s1_upper;
-    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -396,171 +345,51 @@ module tn_dma_h2c
     end
   end
 
-
-  // Rotation into slot lanes
-  data_t s2_rotated;
-  logic [BADDR_W-PAGE_SHIFT-1:0] s2_base;
-
-  always_comb begin
-    s2_rotated = (s2_data_q << {s2_rot_q, 3'b000})
-        | (s2_data_q >> ({1'b0, ~s2_rot_q, 3'b000} + 9'd8));
-    s2_base = chunk_base_q[s2_chunk_q];
-  end
-
-  // A host beat that is not lane aligned fills the top of one slot beat and
-  // the bottom of the next. We hold that bottom part as a carry and merge it
-  // with the next beat of the same read, so a read costs one buffer beat
-  // per host beat. A beat of another read flushes the carry first, and the
-  // last beat of a read writes its carry at once as a second burst beat.
-  logic carry_valid_q;
-  track_idx_t carry_track_q;
-  chunk_idx_t carry_chunk_q;
-  logic [BEAT_W-1:0] carry_beat_q;
-  data_t carry_data_q;
-  strb_t carry_mask_q;
-
-  logic carry_same;
-  logic carry_flush;
-  data_t low_data;
-  strb_t low_mask;
-  logic low_has;
-  logic high_has;
-  logic s2_two;
-  logic carry_load;
-  logic carry_clear;
-
-  always_comb begin
-    carry_same  = carry_valid_q && (carry_track_q == s2_track_q);
-    carry_flush = s2_valid_q && !s2_second_q && carry_valid_q && !carry_same && !s2_bad_q;
-    for (int unsigned lane = 0; lane < STRB_W; lane++) begin
-      low_data[8*lane+:8] = (carry_same && carry_mask_q[lane]) ? carry_data_q[8*lane+:8]
-          : s2_rotated[8*lane+:8];
-    end
-    low_mask = s2_mask0_q | (carry_same ? carry_mask_q : '0);
-    low_has  = (low_mask != '0);
-    high_has = (s2_mask1_q != '0);
-    s2_two   = s2_last_q && low_has && high_has;
-  end
-
-  // An errored beat writes nothing and drops its read's carry
-  always_comb begin
-    s2_push_aw = 1'b0;
-    s2_push_w = 1'b0;
-    s2_done = 1'b0;
-    carry_load = 1'b0;
-    carry_clear = 1'b0;
-    aw_in = '0;
-    w_in = '0;
-    if (s2_valid_q) begin
-      if (s2_bad_q) begin
-        s2_done = 1'b1;
-        carry_clear = carry_same;
-      end else if (s2_second_q) begin
-        w_in = '{data: s2_rotated, strb: s2_mask1_q, last: 1'b1};
-        if (w_in_ready) begin
-          s2_push_w = 1'b1;
-          s2_done   = 1'b1;
-        end
-      end else if (carry_flush) begin
-        aw_in = '{
-            id: carry_chunk_q,
-            addr: {chunk_base_q[carry_chunk_q], carry_beat_q, 5'b0},
-            two: 1'b0
-        };
-        w_in = '{data: carry_data_q, strb: carry_mask_q, last: 1'b1};
-        if (aw_in_ready && w_in_ready) begin
-          s2_push_aw  = 1'b1;
-          s2_push_w   = 1'b1;
-          carry_clear = 1'b1;
-        end
-      end else if (low_has || (s2_last_q && high_has)) begin
-        aw_in.id   = s2_chunk_q;
-        aw_in.addr = {s2_base, low_has ? s2_beat_q : s2_beat_q + 1'b1, 5'b0};
-        aw_in.two  = s2_two;
-        w_in.data  = low_has ? low_data : s2_rotated;
-        w_in.strb  = low_has ? low_mask : s2_mask1_q;
-        w_in.last  = !s2_two;
-        if (aw_in_ready && w_in_ready) begin
-          s2_push_aw = 1'b1;
-          s2_push_w = 1'b1;
-          s2_done = !s2_two;
-          carry_load = !s2_last_q && high_has;
-          carry_clear = s2_last_q || !high_has;
-        end
-      end else begin
-        // Nothing for this slot beat yet, only a carry for the next one
-        s2_done = 1'b1;
-        carry_load = !s2_last_q && high_has;
-        carry_clear = !carry_load;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      carry_valid_q <= 1'b0;
-    end else if (clr_i) begin
-      carry_valid_q <= 1'b0;
-    end else if (carry_load) begin
-      carry_valid_q <= 1'b1;
-    end else if (carry_clear) begin
-      carry_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (carry_load) begin
-      carry_track_q <= s2_track_q;
-      carry_chunk_q <= s2_chunk_q;
-      carry_beat_q  <= s2_beat_q + 1'b1;
-      carry_data_q  <= s2_rotated;
-      carry_mask_q  <= s2_mask1_q;
-    end
-  end
-
-
-  tn_fifo #(
-      .WIDTH($bits(aw_t)),
-      .DEPTH(2)
-  ) u_aw_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clr_i      (clr_i),
-      .in_valid_i (s2_push_aw),
-      .in_ready_o (aw_in_ready),
-      .in_data_i  (aw_in),
-      .out_valid_o(aw_out_valid),
-      .out_ready_i(m_buf_awready_i),
-      .out_data_o (aw_out),
-      .count_o    (aw_count)
+  // Slot writes
+  tn_dma_h2c_wr #(
+      .CHUNK_IDX_W(CHUNK_IDX_W),
+      .TRACK_IDX_W(TRACK_IDX_W),
+      .LANE_W     (LANE_W),
+      .BEAT_W     (BEAT_W)
+  ) u_wr (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clr_i          (clr_i),
+      .busy_o         (wr_busy),
+      .idle_o         (wr_idle),
+      .beat_valid_i   (s1_valid_q),
+      .beat_ready_o   (wr_ready),
+      .beat_data_i    (s1_data_q),
+      .beat_track_i   (s1_track_q),
+      .beat_chunk_i   (track_rdata.chunk),
+      .beat_last_i    (s1_last_q),
+      .beat_bad_i     (s1_bad_q),
+      .beat_rot_i     (s1_rot),
+      .beat_pos_i     (s1_pos[BEAT_W+4:5]),
+      .beat_mask0_i   (s1_rot_mask & s1_upper),
+      .beat_mask1_i   (s1_rot_mask & ~s1_upper),
+      .chunk_o        (wr_chunk),
+      .base_i         (chunk_base_q[wr_chunk]),
+      .carry_chunk_o  (wr_carry_chunk),
+      .carry_base_i   (chunk_base_q[wr_carry_chunk]),
+      .read_done_o    (wr_read_done),
+      .bad_o          (wr_bad),
+      .write_o        (wr_write),
+      .write_chunk_o  (wr_write_chunk),
+      .m_buf_awvalid_o(m_buf_awvalid_o),
+      .m_buf_awready_i(m_buf_awready_i),
+      .m_buf_awid_o   (m_buf_awid_o),
+      .m_buf_awaddr_o (m_buf_awaddr_o),
+      .m_buf_awlen_o  (m_buf_awlen_o),
+      .m_buf_awsize_o (m_buf_awsize_o),
+      .m_buf_awburst_o(m_buf_awburst_o),
+      .m_buf_wvalid_o (m_buf_wvalid_o),
+      .m_buf_wready_i (m_buf_wready_i),
+      .m_buf_wdata_o  (m_buf_wdata_o),
+      .m_buf_wstrb_o  (m_buf_wstrb_o),
+      .m_buf_wlast_o  (m_buf_wlast_o)
   );
 
-  tn_fifo #(
-      .WIDTH($bits(w_t)),
-      .DEPTH(2)
-  ) u_w_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clr_i      (clr_i),
-      .in_valid_i (s2_push_w),
-      .in_ready_o (w_in_ready),
-      .in_data_i  (w_in),
-      .out_valid_o(w_out_valid),
-      .out_ready_i(m_buf_wready_i),
-      .out_data_o (w_out),
-      .count_o    (w_count)
-  );
-
-  assign m_buf_awvalid_o = aw_out_valid;
-  assign m_buf_awid_o = aw_out.id;
-  assign m_buf_awaddr_o = aw_out.addr;
-  assign m_buf_awlen_o = {7'b0, aw_out.two};
-  assign m_buf_awsize_o = 3'd5;
-  assign m_buf_awburst_o = 2'b01;
-  assign m_buf_wvalid_o = w_out_valid;
-  assign m_buf_wdata_o = w_out.data;
-  assign m_buf_wstrb_o = w_out.strb;
-  assign m_buf_wlast_o = w_out.last;
   assign m_buf_bready_o = 1'b1;
 
   // ------------------------------------------------------------------
@@ -569,10 +398,8 @@ module tn_dma_h2c
   logic evt_valid_q;
   dma_evt_t evt_q;
   logic evt_load;
-  logic s2_read_done;
 
   assign evt_load = chunk_done_any && (!evt_valid_q || evt_ready_i);
-  assign s2_read_done = s2_done && s2_last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -604,8 +431,8 @@ module tn_dma_h2c
       for (int i = 0; i < int'(CHUNKS); i++) begin
         logic read_up, read_down, write_up, write_down;
         read_up = plan_step && plan_chunk_q == chunk_idx_t'(i);
-        read_down = s2_read_done && s2_chunk_q == chunk_idx_t'(i);
-        write_up = s2_push_aw && aw_in.id == chunk_idx_t'(i);
+        read_down = wr_read_done && wr_chunk == chunk_idx_t'(i);
+        write_up = wr_write && wr_write_chunk == chunk_idx_t'(i);
         write_down = m_buf_bvalid_i && m_buf_bid_i == chunk_idx_t'(i);
         if (read_up && !read_down) begin
           chunk_reads_q[i] <= chunk_reads_q[i] + 1'b1;
@@ -618,7 +445,7 @@ module tn_dma_h2c
           chunk_writes_q[i] <= chunk_writes_q[i] - 1'b1;
         end
         if (chunk_err_q[i] == ERR_NONE) begin
-          if (s2_valid_q && s2_bad_q && s2_chunk_q == chunk_idx_t'(i)) begin
+          if (wr_bad && wr_chunk == chunk_idx_t'(i)) begin
             chunk_err_q[i] <= ERR_XFER;
           end else if (write_down && m_buf_bresp_i != 2'b00) begin
             chunk_err_q[i] <= ERR_INTERNAL;
@@ -664,10 +491,10 @@ module tn_dma_h2c
   // ------------------------------------------------------------------
   // Status
   // ------------------------------------------------------------------
-  assign busy_o = (plan_active_q && track_free_any) || hrd_valid_q || s1_valid_q || s2_valid_q
-      || aw_out_valid || w_out_valid || evt_valid_q || chunk_done_any;
-  assign idle_o = !plan_active_q && !hrd_valid_q && !s1_valid_q && !s2_valid_q && !carry_valid_q
-      && (aw_count == '0) && (w_count == '0) && !evt_valid_q && (chunk_valid_q == '0);
+  assign busy_o = (plan_active_q && track_free_any) || hrd_valid_q || s1_valid_q || wr_busy
+      || evt_valid_q || chunk_done_any;
+  assign idle_o = !plan_active_q && !hrd_valid_q && !s1_valid_q && wr_idle && !evt_valid_q
+      && (chunk_valid_q == '0);
 
   // ------------------------------------------------------------------
   // Checks
@@ -679,10 +506,6 @@ module tn_dma_h2c
   `TN_ASSERT_IMPL(BeatHasTracker, hrdb_valid_i, track_valid_q[beat_track], clk_i, rst_ni)
   `TN_ASSERT_IMPL(BResponseHasChunk, m_buf_bvalid_i,
                   chunk_valid_q[m_buf_bid_i] && chunk_writes_q[m_buf_bid_i] != '0, clk_i, rst_ni)
-  `TN_ASSERT_IMPL(WriteInPage, s2_push_aw, 8'(aw_in.addr[PAGE_SHIFT-1:5]) + 8'(aw_in.two) < 8'd128,
-                  clk_i, rst_ni)
-  `TN_ASSERT_IMPL(CarryIsNextBeat, s2_valid_q && carry_same, carry_beat_q == s2_beat_q, clk_i,
-                  rst_ni)
   `TN_ASSERT_IMPL(
       BufferInPage, chunk_valid_i,
       14'(chunk_base_i[PAGE_SHIFT-1:0]) + 14'(chunk_seg0_i.len) + 14'(chunk_seg1_i.len) <= 14'(PAGE_BYTES),

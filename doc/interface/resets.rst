@@ -106,14 +106,12 @@ every ready output is low and every valid output is low. In reset,
 ``qacceptn_o``, ``qdeny_o``, ``aspm_idle_o``, ``fw_irq_o`` and
 ``flr_done_o`` are low and ``qactive_o`` is high. The internal reset ends
 two ``clk_i`` edges after the pin rises, and the Q-channel device is then in
-Q_STOPPED (see Power). The AXI4-Lite READY outputs and ``apb_pready_o`` stay
-low until its first Q_RUN cycle, which is also the first cycle with
-``qacceptn_o`` high. With ``qreqn_i`` high when the internal reset ends,
-that is the fifth cycle after the end, and a BAR0 or APB access presented
-in it is accepted in it. With ``qreqn_i`` low, the block stays in
-Q_STOPPED, and READY rises four cycles after ``qreqn_i`` does. The other
-ports have nothing outstanding after a reset and are ready as their units
-allow once the block runs.
+Q_STOPPED. The AXI4-Lite READY outputs and ``apb_pready_o`` stay low until
+its first Q_RUN cycle, which is also the first cycle with ``qacceptn_o``
+high, and a BAR0 or APB access presented in that cycle is accepted in it.
+When that cycle comes depends on ``qreqn_i`` and is given under Power. The
+other ports have nothing outstanding after a reset and are ready as their
+units allow once the block runs.
 
 During an FLR or controller reset every port keeps its protocol. The
 back-end descriptor port and the buffer master issue nothing new after step

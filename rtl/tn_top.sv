@@ -141,6 +141,7 @@ module tn_top
   logic [NUM_UNITS-1:0] unit_wake;
   logic [NUM_UNITS-1:0] gclk;
   logic pwr_run;
+  logic pwr_exit;
   logic regs_busy;
   logic ctl_busy;
   logic ram_ret;
@@ -292,6 +293,7 @@ module tn_top
       .rst_ni             (rst_n),
       .busy_o             (regs_busy),
       .pwr_run_i          (pwr_run),
+      .pwr_exit_i         (pwr_exit),
       .clr_i              (ctl_clr),
       .flr_clr_i          (ctl_flr_clr),
       .s_axil_awvalid_i   (s_axil_awvalid_i),
@@ -441,6 +443,7 @@ module tn_top
       .qactive_o   (qactive_o),
       .aspm_idle_o (aspm_idle_o),
       .pwr_run_o   (pwr_run),
+      .pwr_exit_o  (pwr_exit),
       .ram_ret_o   (ram_ret)
   );
 

@@ -62,7 +62,10 @@ sampled last cycle, so a function unmask of a stopped instance shows up on
 ``qactive_o`` at once and the unmask gets delivered after wake-up.
 
 Exit is short on purpose: two synchronizer cycles, one in Q_EXIT to leave
-retention, and Q_RUN in the next. With a power controller that answers in
+retention, and Q_RUN in the next. ``pwr_exit_o`` is high in Q_EXIT and lets
+tn_regs start an APB transfer that has been waiting, so that PREADY can
+rise together with ``qacceptn_o``. Every READY output still waits for
+``pwr_run_o``. With a power controller that answers in
 four cycles, a doorbell to a stopped instance is taken eight cycles after
 AWVALID rises.
 

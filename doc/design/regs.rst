@@ -86,9 +86,10 @@ Resets and power
 ``flr_clr_i`` zeroes CC, AQA, ASQ and ACQ. ``clr_i`` keeps them and only
 empties the doorbell FIFO. The firmware registers change only on
 ``rst_ni``. All READY outputs are low while ``pwr_run_i`` is low, and a new
-APB transfer does not start then either. ``pwr_run_i`` is low from reset
-until the first Q_RUN cycle, which also keeps the ports closed after a
-reset.
+APB transfer does not start then either, except in Q_EXIT
+(``pwr_exit_i``). Starting a waiting APB transfer there lets it end in the
+first Q_RUN cycle. ``pwr_run_i`` is low from reset until the first Q_RUN
+cycle, which also keeps the ports closed after a reset.
 An APB access ends only in a cycle in which PREADY is high. An access
 whose answer is ready in the one cycle of a Q-channel request, when
 ``pwr_run_i`` is low, keeps its answer and ends a cycle later, so it is

@@ -61,7 +61,10 @@ When the synchronized ``qreqn_i`` rises in Q_STOPPED, the device spends one
 cycle in Q_EXIT, where retention ends, and is back in Q_RUN with
 ``qacceptn_o`` high in the next cycle. READY on the register ports rises in
 that cycle too. From ``qreqn_i`` rising to Q_RUN takes four ``clk_i``
-cycles.
+cycles. An AXI4-Lite request that waited through the exit is taken in the
+first Q_RUN cycle. An APB transfer that waited in its access phase ends in
+that cycle with ``apb_pready_o`` high, and one whose setup phase falls in
+that cycle ends in the next.
 
 The block leaves reset in Q_STOPPED, as the AMBA Low Power Interface
 Specification asks of a Q-channel device in reset. While ``rst_ni`` holds

@@ -108,8 +108,8 @@ every ready output is low and every valid output is low. In reset,
 two ``clk_i`` edges after the pin rises, and the Q-channel device is then in
 Q_STOPPED. The AXI4-Lite READY outputs and ``apb_pready_o`` stay low until
 its first Q_RUN cycle, which is also the first cycle with ``qacceptn_o``
-high, and a BAR0 or APB access presented in that cycle is accepted in it.
-When that cycle comes depends on ``qreqn_i`` and is given under Power. The
+high, and a BAR0 access presented in that cycle is taken in it. When that
+cycle comes, and when a waiting APB transfer ends, is given under Power. The
 other ports have nothing outstanding after a reset and are ready as their
 units allow once the block runs.
 

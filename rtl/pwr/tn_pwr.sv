@@ -27,6 +27,7 @@ module tn_pwr
     output logic                     qactive_o,
     output logic                     aspm_idle_o,
     output logic                     pwr_run_o,
+    output logic                     pwr_exit_o,
     output logic                     ram_ret_o
 );
 
@@ -47,6 +48,7 @@ module tn_pwr
   logic qacceptn_q;
   logic qdeny_q;
   logic pwr_run_q;
+  logic pwr_exit_q;
   logic ram_ret_q;
   logic [HYST_W-1:0] hold_q[NUM_UNITS];
   logic [NUM_UNITS-1:0] unit_en  /* verilator public_flat_rd */;
@@ -183,12 +185,14 @@ module tn_pwr
       qacceptn_q <= 1'b0;
       qdeny_q    <= 1'b0;
       pwr_run_q  <= 1'b0;
+      pwr_exit_q <= 1'b0;
       ram_ret_q  <= 1'b0;
     end else begin
       state_q    <= state_d;
       qacceptn_q <= !((state_d == Q_STOPPED) || (state_d == Q_EXIT));
       qdeny_q    <= (state_d == Q_DENIED);
       pwr_run_q  <= (state_d == Q_RUN) || (state_d == Q_DENIED);
+      pwr_exit_q <= (state_d == Q_EXIT);
       ram_ret_q  <= (state_d == Q_STOPPED);
     end
   end
@@ -196,6 +200,7 @@ module tn_pwr
   assign qacceptn_o = qacceptn_q;
   assign qdeny_o = qdeny_q;
   assign pwr_run_o = pwr_run_q;
+  assign pwr_exit_o = pwr_exit_q;
   assign ram_ret_o = ram_ret_q;
 
   // Checks
@@ -204,6 +209,7 @@ module tn_pwr
              clk_i, rst_ni)
   `TN_ASSERT(PwrRetentionOnlyStopped, !ram_ret_o || (state_q == Q_STOPPED), clk_i, rst_ni)
   `TN_ASSERT(PwrNoRunWhileAccepted, qacceptn_o || !pwr_run_o, clk_i, rst_ni)
+  `TN_ASSERT(PwrExitOnlyInExit, !pwr_exit_o || (state_q == Q_EXIT), clk_i, rst_ni)
   `TN_ASSERT_IMPL(PwrAcceptOnlyIdle, (state_q == Q_REQUEST) && (state_d == Q_STOPPED),
                   quiet && aspm_idle_q, clk_i, rst_ni)
   `TN_ASSERT(PwrStateKnown, state_q inside {Q_RUN, Q_REQUEST, Q_STOPPED, Q_EXIT, Q_DENIED}, clk_i,

@@ -13,6 +13,7 @@ module tn_regs
     input  logic                   rst_ni,
     output logic                   busy_o,
     input  logic                   pwr_run_i,
+    input  logic                   pwr_exit_i,
     input  logic                   clr_i,
     input  logic                   flr_clr_i,
     // BAR0
@@ -290,7 +291,9 @@ module tn_regs
   end
 
   assign apb_mapped = apb_global || (apb_target != '0);
-  assign apb_start = apb_psel_i && !apb_busy_q && pwr_run_i;
+  // An access that waited through Q_STOPPED starts in Q_EXIT, so that its
+  // PREADY can rise in the first Q_RUN cycle
+  assign apb_start = apb_psel_i && !apb_busy_q && (pwr_run_i || pwr_exit_i);
   // The access ends only when PREADY is seen. PREADY is held low in the
   // Q-channel request cycle, and ending the access there would run it again.
   assign apb_finish = apb_psel_i && apb_penable_i && apb_pready_o;

@@ -4,7 +4,9 @@
 // of hysteresis after. We count consecutive quiet cycles for the ASPM hint
 // and accept a Q-channel request only once that count has reached the
 // programmed threshold. In the stopped state every gate is closed, the RAMs
-// are held in retention and the bus ports are told to hold READY low.
+// are held in retention and the bus ports are told to hold READY low. Reset
+// leaves us stopped with QACCEPTn low, as the Q-channel device reset asks,
+// and we run only after the synchronized QREQn has been seen high.
 module tn_pwr
   import tn_pkg::*;
 (
@@ -25,6 +27,7 @@ module tn_pwr
     output logic                     qactive_o,
     output logic                     aspm_idle_o,
     output logic                     pwr_run_o,
+    output logic                     pwr_exit_o,
     output logic                     ram_ret_o
 );
 
@@ -45,6 +48,7 @@ module tn_pwr
   logic qacceptn_q;
   logic qdeny_q;
   logic pwr_run_q;
+  logic pwr_exit_q;
   logic ram_ret_q;
   logic [HYST_W-1:0] hold_q[NUM_UNITS];
   logic [NUM_UNITS-1:0] unit_en  /* verilator public_flat_rd */;
@@ -87,8 +91,11 @@ module tn_pwr
   end
 
   // Activity
+  // The synchronizer resets low to match the stopped state we reset into.
+  // A high reset value would look like a QREQn rise in the first cycle and
+  // take us out of Q_STOPPED while the pin may still be low.
   tn_sync #(
-      .RESET_VALUE(1'b1)
+      .RESET_VALUE(1'b0)
   ) u_qreqn_sync (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
@@ -170,19 +177,22 @@ module tn_pwr
   end
 
   // The handshake outputs come straight from flops so that the power
-  // controller never sees a decode glitch.
+  // controller never sees a decode glitch. Retention starts one cycle after
+  // reset, because the gates are still open for that cycle's edge.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q    <= Q_RUN;
-      qacceptn_q <= 1'b1;
+      state_q    <= Q_STOPPED;
+      qacceptn_q <= 1'b0;
       qdeny_q    <= 1'b0;
       pwr_run_q  <= 1'b0;
+      pwr_exit_q <= 1'b0;
       ram_ret_q  <= 1'b0;
     end else begin
       state_q    <= state_d;
       qacceptn_q <= !((state_d == Q_STOPPED) || (state_d == Q_EXIT));
       qdeny_q    <= (state_d == Q_DENIED);
       pwr_run_q  <= (state_d == Q_RUN) || (state_d == Q_DENIED);
+      pwr_exit_q <= (state_d == Q_EXIT);
       ram_ret_q  <= (state_d == Q_STOPPED);
     end
   end
@@ -190,13 +200,16 @@ module tn_pwr
   assign qacceptn_o = qacceptn_q;
   assign qdeny_o = qdeny_q;
   assign pwr_run_o = pwr_run_q;
+  assign pwr_exit_o = pwr_exit_q;
   assign ram_ret_o = ram_ret_q;
 
   // Checks
   `TN_ASSERT(PwrAcceptOrDeny, qacceptn_o || !qdeny_o, clk_i, rst_ni)
-  `TN_ASSERT(PwrGatesClosedWhenStopped, (state_q != Q_STOPPED) || (unit_en == '0), clk_i, rst_ni)
+  `TN_ASSERT(PwrGatesClosedWhenStopped, (state_q != Q_STOPPED) || in_reset_q || (unit_en == '0),
+             clk_i, rst_ni)
   `TN_ASSERT(PwrRetentionOnlyStopped, !ram_ret_o || (state_q == Q_STOPPED), clk_i, rst_ni)
   `TN_ASSERT(PwrNoRunWhileAccepted, qacceptn_o || !pwr_run_o, clk_i, rst_ni)
+  `TN_ASSERT(PwrExitOnlyInExit, !pwr_exit_o || (state_q == Q_EXIT), clk_i, rst_ni)
   `TN_ASSERT_IMPL(PwrAcceptOnlyIdle, (state_q == Q_REQUEST) && (state_d == Q_STOPPED),
                   quiet && aspm_idle_q, clk_i, rst_ni)
   `TN_ASSERT(PwrStateKnown, state_q inside {Q_RUN, Q_REQUEST, Q_STOPPED, Q_EXIT, Q_DENIED}, clk_i,

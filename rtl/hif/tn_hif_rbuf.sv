@@ -127,6 +127,7 @@ module tn_hif_rbuf
       .WIDTH($bits(hrd_beat_t))
   ) u_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .ret_i  (ret_i),
       .we_i   (ram_we && !ret_i),
       .waddr_i(wptr_q),

@@ -171,6 +171,7 @@ module tn_top
   logic fetch_en;
   logic dispatch_en;
   logic cpl_en;
+  logic hrd_en;
   logic adm_load;
   logic adm_load_done;
   fw_evt_t fw_evt;
@@ -386,6 +387,7 @@ module tn_top
       .fetch_en_o          (fetch_en),
       .dispatch_en_o       (dispatch_en),
       .cpl_en_o            (cpl_en),
+      .hrd_en_o            (hrd_en),
       .adm_load_o          (adm_load),
       .adm_load_done_i     (adm_load_done),
       .be_cancel_valid_o   (be_cancel_valid_o),
@@ -650,6 +652,7 @@ module tn_top
       .ret_i       (ram_ret),
       .busy_o      (unit_busy[U_PRP]),
       .idle_o      (prp_idle),
+      .hrd_en_i    (hrd_en),
       .prp_valid_i (prp_valid),
       .prp_ready_o (prp_ready),
       .prp_i       (prp),
@@ -674,6 +677,7 @@ module tn_top
       .ret_i          (ram_ret),
       .busy_o         (unit_busy[U_DMA]),
       .idle_o         (dma_idle),
+      .hrd_en_i       (hrd_en),
       .dmac_valid_i   (dmac_valid),
       .dmac_ready_o   (dmac_ready),
       .dmac_i         (dmac),

@@ -14,11 +14,19 @@ pulses ``adm_load_o`` and waits in LOAD for ``adm_load_done_i``. Then RDY
 rises and event 6 fires. In READY the three enables are high.
 
 The enables are the one place where we look at CC directly instead of at
-the state. ``fetch_en_o`` is READY and CC.EN and SHN = 0, and the other two
-are "READY or shutting down" and CC.EN. So in the very cycle CC.EN reads 0,
-which is the cycle the host's B response can first appear, nothing new is
-fetched, dispatched or completed. Waiting one cycle for the state register
-would let a CQE slip out after the host saw its write complete.
+the state. ``fetch_en_o`` is READY and CC.EN and SHN = 0, and
+``dispatch_en_o`` and ``cpl_en_o`` are "READY or shutting down" and CC.EN.
+So in the very cycle CC.EN reads 0, which is the cycle the host's B
+response can first appear, nothing new is fetched, dispatched or completed.
+Waiting one cycle for the state register would let a CQE slip out after the
+host saw its write complete.
+
+``hrd_en_o`` stops host reads in tn_prp and tn_dma (tn_sqf already stops
+with ``fetch_en_o``). It is ``dispatch_en_o`` with SHN[1] clear and the
+``abrupt_q`` flop clear. ``abrupt_q`` is set by SHN[1] while dispatch is
+enabled and cleared in CLEAR, so an abrupt shutdown keeps reads stopped
+even if the host writes SHN back to 00b. Like the other enables it falls in
+the cycle CC.EN reads 0.
 
 A reset request (CC.EN low or ``flr_req_i`` high) from any running state
 goes to RESET_CANCEL, which holds ``be_cancel_valid_o`` until the back end

@@ -70,6 +70,13 @@ counts until its last beat has left the pipeline and a write until its B
 response. The chunk's ``devt`` goes out when every read of the chunk has
 been planned and both counts are zero.
 
+``hrd_en_i`` from tn_ctl falls at a controller reset, an FLR and an abrupt
+shutdown. From then on the planner issues no read. A read already presented
+on ``hrd`` stays up until tn_hif takes it. The chunk being planned, and any
+chunk taken later, is marked planned at once with Internal Error, so its
+``devt`` goes out with that status as soon as the reads it had issued are
+back and their buffer writes answered.
+
 Slot to host
 ^^^^^^^^^^^^
 

@@ -133,6 +133,8 @@ List read answered poisoned, UR or CA          Data Transfer Error (00h/04h), no
                                                later than the record of the
                                                first chunk that needs an entry
                                                of that read
+Host reads stopped and an entry the chunk      Internal Error (00h/06h), in
+needs never read                               place of that chunk's record
 =============================================  ==================================
 
 ``prp_skip`` abandons the head request. It is accepted whenever a request is
@@ -141,6 +143,39 @@ already being presented is still delivered, because a valid cannot be
 withdrawn. After it comes one final record with success status, zero-length
 segments and ``last`` set, once no list read of the context is outstanding.
 tn_cmd drops every record of a skipped request.
+
+Host read stop
+^^^^^^^^^^^^^^
+
+tn_ctl drops ``hrd_en_i`` at a controller reset, an FLR and an abrupt
+shutdown, and raises it again only after the clear. From the cycle it is
+low the walker treats every context like a skipped one. It issues nothing
+more, moves on from the context it is on and passes over later contexts
+without reading. A list read already presented on ``hrd`` (the walker in
+its issue state) stays up until tn_hif takes it, and its beats are written
+as usual. The stop gates only the walker's next-state decisions, so the
+path from ``hrd_en_i`` is one gate deep and ``hrd_valid_o`` is still a
+decoded flop.
+
+The emitter keeps going with the entries it has. When the head request is a
+list request, its context has no list read outstanding and an entry the
+next chunk needs is missing, that entry will never arrive. The emitter then
+ends the request with a final record of Internal Error status (00h/06h)
+instead of waiting. Requests without a list, and chunks whose entries were
+read before the stop, come out normally, and a skip still ends with its
+success record. So every request in a context ends, tn_cmd can finish or
+drop its commands, and both a reset drain and an abrupt shutdown reach
+quiescence.
+
+For example, take a 2 MiB read with PRP1 page aligned whose walker has
+fetched entries 1 to 80 when an abrupt shutdown begins, with one read for
+entries 81 to 96 presented but not yet taken. That read is still issued and
+answered. The emitter sends records up to chunk 96 and then, with nothing
+outstanding for the context, the Internal Error record in place of chunk
+97. A 2 MiB request that arrives after the stop gets its first record from
+PRP1 and then the Internal Error record, without any list read. During a
+controller reset tn_cmd takes no good records, so there the emitter simply
+waits at ``prpc`` until the clear.
 
 Power
 ^^^^^
@@ -154,6 +189,5 @@ clock. ``idle_o`` is high when no list read is outstanding or about to be
 issued and neither the walker nor the emitter can take a step on its own. A
 record waiting at ``prpc`` and requests still held in contexts do not count,
 because tn_cmd stops taking records during a controller reset and the clear
-drops them. The walker does not see that dispatch has stopped, so after a
-reset begins it can still read up to one window of list entries for each
-request already in a context, and the reset waits for those reads.
+drops them. Once ``hrd_en_i`` has fallen, an emitter that can end a starved
+request is busy, so the gated clock runs until that request is closed.

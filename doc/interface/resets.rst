@@ -115,12 +115,35 @@ started.
 
 During an FLR or controller reset every port keeps its protocol. The
 back-end descriptor port and the buffer master issue nothing new after step
-1, and the host master issues no new SQE or data read and no new data
-write. The PRP walker may still issue list reads for commands whose PRP
-translation had already started, up to 64 entries per walker context, and
-step 3 waits for them. The response channels keep accepting. The first cycle after
-the clear is an ordinary cycle. A CC write that sets EN in that cycle
+1, and the host master issues no new data write. The response channels keep
+accepting. Host reads stop as given under Host reads. The first cycle
+after the clear is an ordinary cycle. A CC write that sets EN in that cycle
 starts a new enable, and a read of CSTS presented in it returns RDY = 0.
+
+Host reads
+~~~~~~~~~~
+
+Host reads stop in the cycle a controller reset or an FLR begins, and in
+the cycle CC.SHN first reads 10b or 11b while CSTS.RDY is 1 and no reset is
+in progress (an abrupt shutdown, or SHN changed after a shutdown). They stay
+stopped until the next controller clear, and writing SHN back to 00b does
+not restart them. From that cycle the SQ fetch, the PRP walker and the data
+mover start no new host read. A read that one of them had already started
+is still issued on AR, because a valid once raised must stay. A reset waits
+for its data in step 3, and a shutdown before it is quiet.
+
+At most five reads can be issued on AR after the stop: up to two already
+in the host interface's AR buffer, the first of which may already be valid
+on the port, and one held by each of the three units. So at most five AR
+handshakes follow the cycle in which the stop begins, counting one in that
+cycle.
+
+Work that needed a read that never comes still ends. A PRP request whose
+list entries were not all read ends with a final record of Internal Error
+status, and a host-to-buffer chunk gives up its remaining reads and ends
+with Internal Error. During a reset these commands are dropped by the
+clear. During an abrupt shutdown they complete with Internal Error (see
+Errors and status).
 
 Shutdown
 ~~~~~~~~
@@ -129,8 +152,9 @@ A shutdown starts when CC.SHN is written nonzero while the controller is
 ready (CSTS.RDY = 1 and no reset in progress). CSTS.SHST reads 01b from the
 next cycle, and fetch stops at once. Commands already fetched go on and
 complete. An abrupt shutdown (SHN = 10b, and also the reserved 11b) sends
-one cancel-all to the back end as well. A normal shutdown that is made
-abrupt before it completes sends the cancel-all then.
+one cancel-all to the back end as well, and stops host reads (see Host
+reads). A normal shutdown that is made abrupt before it completes sends
+the cancel-all and stops host reads then.
 
 The shutdown is quiet once the back end, the data mover, the PRP walker,
 the host interface and the completion path are empty, and every command

@@ -46,6 +46,8 @@ Buffer AXI response other than OKAY on one of its chunks         0/06h Internal 
 Back-end response with a status other than success               That status, as the back end
                                                                  gave it
 Match of an armed Abort slot                                     0/07h Command Abort Requested
+Host reads stopped by an abrupt shutdown before the command's    0/06h Internal Error
+PRP list entries or write data were read
 ===============================================================  ================================
 
 Only the first of these to reach the command counts. Its chunks already

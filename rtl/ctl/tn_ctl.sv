@@ -26,6 +26,7 @@ module tn_ctl
     output logic                          fetch_en_o,
     output logic                          dispatch_en_o,
     output logic                          cpl_en_o,
+    output logic                          hrd_en_o,
     output logic                          adm_load_o,
     input  logic                          adm_load_done_i,
     output logic                          be_cancel_valid_o,
@@ -92,6 +93,7 @@ module tn_ctl
   logic flr_q;
   logic cancel_q;
   logic cancel_sent_q;
+  logic abrupt_q;
   logic clr_q;
   logic flr_clr_q;
   logic flr_done_q;
@@ -320,6 +322,7 @@ module tn_ctl
       flr_q                <= 1'b0;
       cancel_q             <= 1'b0;
       cancel_sent_q        <= 1'b0;
+      abrupt_q             <= 1'b0;
       clr_q                <= 1'b0;
       flr_clr_q            <= 1'b0;
       flr_done_q           <= 1'b0;
@@ -386,6 +389,13 @@ module tn_ctl
       end else if (enter_reset || (cancel_q && be_cancel_ready_i)) begin
         cancel_sent_q <= 1'b1;
       end
+
+      // Host reads stay stopped from an abrupt shutdown until the clear
+      if (state_q == CTL_CLEAR) begin
+        abrupt_q <= 1'b0;
+      end else if (dispatch_en_o && abrupt) begin
+        abrupt_q <= 1'b1;
+      end
     end
   end
 
@@ -395,6 +405,7 @@ module tn_ctl
   assign dispatch_en_o = ((state_q == CTL_READY) || (state_q == CTL_SHUT_DRAIN)
       || (state_q == CTL_SHUT_ACK) || (state_q == CTL_SHUT_DONE)) && cc_i.en;
   assign cpl_en_o = dispatch_en_o;
+  assign hrd_en_o = dispatch_en_o && !abrupt && !abrupt_q;
 
   assign rdy_o = rdy_q;
   assign csts_o = '{pp: 1'b0, nssro: 1'b0, shst: shst_q, cfs: cfs_q, rdy: rdy_q};

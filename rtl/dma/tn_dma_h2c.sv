@@ -15,6 +15,7 @@ module tn_dma_h2c
     input  logic      ret_i,
     output logic      busy_o,
     output logic      idle_o,
+    input  logic      hrd_en_i,
     input  logic      chunk_valid_i,
     output logic      chunk_ready_o,
     input  slot_t     chunk_slot_i,
@@ -132,6 +133,8 @@ module tn_dma_h2c
 
   logic chunk_take;
   logic plan_step;
+  logic plan_drop;
+  logic plan_end;
   logic [9:0] step_room;
   seglen_t step_len;
   logic step_seg_end;
@@ -150,7 +153,12 @@ module tn_dma_h2c
 
   assign chunk_ready_o = !plan_active_q && chunk_free_any;
   assign chunk_take = chunk_valid_i && chunk_ready_o;
-  assign plan_step = plan_active_q && track_free_any && (!hrd_valid_q || hrd_ready_i);
+  assign plan_step = plan_active_q && track_free_any && (!hrd_valid_q || hrd_ready_i) && hrd_en_i;
+
+  // Once host reads stop, the rest of the chunk is given up and it ends in
+  // Internal Error when the reads already issued are back
+  assign plan_drop = plan_active_q && !hrd_en_i;
+  assign plan_end = plan_drop || (plan_step && step_seg_end && (plan_seg1_q || plan_next_q.len == '0));
 
   always_comb begin
     step_room = 10'(HOST_RD_MAX_BYTES) - 10'(plan_addr_q[8:0]);
@@ -181,7 +189,7 @@ module tn_dma_h2c
       end
       if (chunk_take) begin
         plan_active_q <= (chunk_seg0_i.len != '0) || (chunk_seg1_i.len != '0);
-      end else if (plan_step && step_seg_end && (plan_seg1_q || plan_next_q.len == '0)) begin
+      end else if (plan_end) begin
         plan_active_q <= 1'b0;
       end
     end
@@ -619,13 +627,14 @@ module tn_dma_h2c
         if (chunk_err_q[i] == ERR_NONE) begin
           if (s2_valid_q && s2_bad_q && s2_chunk_q == chunk_idx_t'(i)) begin
             chunk_err_q[i] <= ERR_XFER;
-          end else if (write_down && m_buf_bresp_i != 2'b00) begin
+          end else if ((write_down && m_buf_bresp_i != 2'b00)
+                       || (plan_drop && plan_chunk_q == chunk_idx_t'(i))) begin
             chunk_err_q[i] <= ERR_INTERNAL;
           end
         end
       end
 
-      if (plan_step && step_seg_end && (plan_seg1_q || plan_next_q.len == '0)) begin
+      if (plan_end) begin
         chunk_planned_q[plan_chunk_q] <= 1'b1;
       end
       if (evt_load) begin
@@ -663,7 +672,7 @@ module tn_dma_h2c
   // ------------------------------------------------------------------
   // Status
   // ------------------------------------------------------------------
-  assign busy_o = (plan_active_q && track_free_any) || hrd_valid_q || s1_valid_q || s2_valid_q
+  assign busy_o = (plan_active_q && (track_free_any || !hrd_en_i)) || hrd_valid_q || s1_valid_q || s2_valid_q
       || aw_out_valid || w_out_valid || evt_valid_q || chunk_done_any;
   assign idle_o = !plan_active_q && !hrd_valid_q && !s1_valid_q && !s2_valid_q && !carry_valid_q
       && (aw_count == '0) && (w_count == '0) && !evt_valid_q && (chunk_valid_q == '0);

@@ -16,6 +16,7 @@ module tn_prp
     input  logic       ret_i,
     output logic       busy_o,
     output logic       idle_o,
+    input  logic       hrd_en_i,
     input  logic       prp_valid_i,
     output logic       prp_ready_o,
     input  prp_req_t   prp_i,
@@ -62,6 +63,13 @@ module tn_prp
       crd: 2'd0,
       sct: SCT_GENERIC,
       sc: SC_DATA_XFER_ERROR
+  };
+  localparam status_t ST_INTERNAL = '{
+      dnr: 1'b0,
+      more: 1'b0,
+      crd: 2'd0,
+      sct: SCT_GENERIC,
+      sc: SC_INTERNAL_ERROR
   };
 
   // ------------------------------------------------------------------
@@ -206,7 +214,7 @@ module tn_prp
       .release_i      (release_ctx),
       .walk_o         (w),
       .walk_list_i    (list_q[w]),
-      .walk_stop_i    (skip_q[w] || halt_q[w] || err_valid_q[w]),
+      .walk_stop_i    (skip_q[w] || halt_q[w] || err_valid_q[w] || !hrd_en_i),
       .walk_prp2_i    (prp2_q[w]),
       .walk_lastk_i   (lastk_q[w]),
       .walk_more_i    (more_q[w]),
@@ -285,6 +293,8 @@ module tn_prp
   haddr_t page_b;
   logic bad_a;
   logic bad_b;
+  logic stepping;
+  logic starved;
 
   assign emit_active = (count_q != '0);
   assign head_list = list_q[h];
@@ -298,6 +308,12 @@ module tn_prp
   assign next_4k = {cur_q[END_W-1:PAGE_SHIFT] + 1'b1, PAGE_SHIFT'(0)};
   assign size_len = chunk_end_q - cur_q;
   assign size_room = (PAGE_SHIFT + 1)'(PAGE_BYTES) - (PAGE_SHIFT + 1)'(x_q[PAGE_SHIFT-1:0]);
+
+  assign stepping = head_list && (need_k_q < ka_q);
+
+  // With host reads stopped, an entry that is not here once the context has
+  // no read out will never come
+  assign starved = !hrd_en_i && head_list && !ctx_reading[h];
 
   always_comb begin
     bank_re = '0;
@@ -382,17 +398,19 @@ module tn_prp
           emit_busy = 1'b1;
           final_d = err_xfer_q[h] ? ST_XFER : ST_OFFSET;
           emit_state_d = E_FINAL;
-        end else if (head_list && need_k_q < ka_q) begin
+        end else if (stepping && entry_valid_q[h][WIN_W'(need_k_q-1'b1)]) begin
           // Entries ahead of a request that starts past the first page
-          if (entry_valid_q[h][WIN_W'(need_k_q-1'b1)]) begin
-            emit_busy = 1'b1;
-            emit_clear = 1'b1;
-            emit_clear_k = need_k_q;
-            need_k_d = need_k_q + 1'b1;
-          end
-        end else if (have_a && have_b) begin
+          emit_busy = 1'b1;
+          emit_clear = 1'b1;
+          emit_clear_k = need_k_q;
+          need_k_d = need_k_q + 1'b1;
+        end else if (!stepping && have_a && have_b) begin
           emit_busy = 1'b1;
           emit_state_d = E_READ;
+        end else if (starved) begin
+          emit_busy = 1'b1;
+          final_d = ST_INTERNAL;
+          emit_state_d = E_FINAL;
         end
       end
 

@@ -14,6 +14,7 @@ static const Layout L_BEAT{{"data", 256}, {"ctx", 16}, {"last", 1}, {"resp", 2}}
 constexpr uint64_t PAGE = 4096;
 constexpr uint64_t MAX_XFER = 2u << 20;
 constexpr int HRESP_OK = 0;
+constexpr int SC_INTERNAL_ERROR = 0x06;
 
 struct Seg {
   uint64_t addr = 0;
@@ -90,6 +91,13 @@ struct Bench {
 
   int skip_at = -1;
 
+  // Host read stop, as tn_ctl drops it at a controller reset, an FLR or an abrupt shutdown
+  bool hrd_en = true;
+  uint64_t stopped_for = 0;       // cycles since hrd_en_i fell
+  bool hrd_valid_before = false;  // hrd_valid_o in the previous cycle
+  uint64_t reads_after_stop = 0;
+  int stopped_ends = 0;  // requests ended by the stop
+
   // With gate set the bench clocks the unit only as tn_top does: after a cycle with
   // busy_o or one of the unit's input valids high
   bool gate = false;
@@ -114,6 +122,7 @@ struct Bench {
     dut->skip_valid_i = 0;
     dut->hrd_ready_i = 0;
     dut->hrdb_valid_i = 0;
+    dut->hrd_en_i = hrd_en;
   }
 
   void reset() {
@@ -273,6 +282,7 @@ struct Bench {
     dut->prpc_ready_i = !hold_chunks && run.chance(chunk_ready_percent);
     if (pace) dut->prpc_ready_i = !hold_chunks && run.cycle >= next_take;
     dut->hrd_ready_i = run.chance(hrd_ready_percent);
+    dut->hrd_en_i = hrd_en;
 
     // One read beat a cycle from any read whose latency has passed
     dut->hrdb_valid_i = 0;
@@ -324,6 +334,19 @@ struct Bench {
     }
     Bits chunk = from_port(dut->prpc_o, L_CHUNK.width);
     Bits hrd = from_port(dut->hrd_o, L_HRD.width);
+
+    // A read whose valid was up when the stop came is held until taken, and no
+    // valid rises after the first stopped cycle
+    if (!hrd_en) {
+      if (stopped_for > 0 && dut->hrd_valid_o && !hrd_valid_before)
+        run.error("list read at %llx requested %llu cycles after host reads stopped",
+                  (unsigned long long)hrd.get(L_HRD, "addr"), (unsigned long long)stopped_for);
+      if (stopped_for > 0 && hrd_valid_before && !dut->hrd_valid_o)
+        run.error("list read withdrawn after host reads stopped");
+      if (hrd_fire) reads_after_stop++;
+      stopped_for++;
+    }
+    hrd_valid_before = dut->hrd_valid_o && !hrd_fire;
 
     bool wake = dut->clr_i || dut->prp_valid_i || dut->skip_valid_i || dut->hrdb_valid_i;
     if (!gate || dut->busy_o || wake) {
@@ -446,7 +469,12 @@ struct Bench {
     } else if (!st.ok()) {
       bool offset_error = st.same_code(mk_status(SCT_GENERIC, SC_PRP_OFFSET_INVALID));
       bool xfer_error = st.same_code(mk_status(SCT_GENERIC, SC_DATA_XFER_ERROR));
-      if (offset_error) {
+      bool internal_error = st.same_code(mk_status(SCT_GENERIC, SC_INTERNAL_ERROR));
+      if (internal_error) {
+        CHECK(run, !hrd_en, "request %d record %d: Internal Error while host reads run", r.id, k);
+        CHECK(run, last, "request %d record %d: Internal Error without last", r.id, k);
+        stopped_ends++;
+      } else if (offset_error) {
         CHECK(run, r.error_chunk >= 0, "request %d record %d: PRP Offset Invalid not expected", r.id, k);
         if (r.error_exact)
           CHECK(run, k == r.error_chunk, "request %d: PRP Offset Invalid on record %d, expected %d", r.id,
@@ -749,6 +777,41 @@ static void test_hard_reset(Bench& b) {
   b.run_all();
 }
 
+// Host reads stop in the middle of long list walks, with one list read presented and
+// held back. Reads already issued come back, and every request still gets its last
+// record, with Internal Error where an entry it needs was never read.
+static void test_read_stop(Bench& b) {
+  b.min_latency = 20;
+  b.max_latency = 400;
+  b.chunk_ready_percent = 40;
+  b.add_request(0, 0, uint32_t(MAX_XFER));
+  b.add_request(2048, 0, uint32_t(MAX_XFER), 4096 - 8 * 5);
+  b.add_request(dword_offset(b.run), 0, 300 * 4096, uint32_t(b.run.range(0, 511) * 8));
+  b.add_request(0, 0, 8192);
+  b.add_request(0, 0, 40 * 4096, 4096 - 8 * 2);
+  for (int i = 0; i < 200000 && (b.total_records < 3 || b.reads.size() < 3); i++) b.step();
+  CHECK(b.run, b.reads.size() >= 3 && b.total_records >= 3, "walk not under way: %zu reads out, %llu records",
+        b.reads.size(), (unsigned long long)b.total_records);
+
+  b.hrd_ready_percent = 0;
+  for (int i = 0; i < 4000 && !b.dut->hrd_valid_o; i++) b.step();
+  CHECK(b.run, b.dut->hrd_valid_o, "no list read presented to stop on");
+  b.hrd_en = false;
+  for (int i = 0; i < 3; i++) b.step();
+  b.hrd_ready_percent = 80;
+
+  // Requests that arrive after the stop, as in an abrupt shutdown
+  b.add_request(0, 0, 64 * 4096);
+  b.add_request(512, 0, 4096 - 512);
+  b.add_request(0, 0, 8192);
+  b.run_all();
+  b.run.note("%llu list read taken after the stop, %d requests ended by it",
+             (unsigned long long)b.reads_after_stop, b.stopped_ends);
+  CHECK(b.run, b.reads_after_stop == 1, "%llu list reads taken after the stop, expected the held one",
+        (unsigned long long)b.reads_after_stop);
+  CHECK(b.run, b.stopped_ends >= 2, "only %d requests ended in Internal Error", b.stopped_ends);
+}
+
 static void test_random(Bench& b, int count) {
   b.req_valid_percent = int(b.run.range(30, 100));
   b.chunk_ready_percent = int(b.run.range(20, 100));
@@ -820,6 +883,11 @@ int main(int argc, char** argv) {
     test_hard_reset(b);
   } else if (t == "clear") {
     test_clear(b);
+  } else if (t == "read_stop") {
+    test_read_stop(b);
+  } else if (t == "read_stop_gated") {
+    b.gate = true;
+    test_read_stop(b);
   } else if (t == "random") {
     test_random(b, 60);
   } else if (t == "random_gated") {

@@ -172,6 +172,9 @@ module tn_top
   logic dispatch_en;
   logic cpl_en;
   logic hrd_en;
+  logic cancel_one_valid;
+  logic cancel_one_ready;
+  tag_t cancel_one;
   logic adm_load;
   logic adm_load_done;
   fw_evt_t fw_evt;
@@ -393,6 +396,9 @@ module tn_top
       .be_cancel_valid_o   (be_cancel_valid_o),
       .be_cancel_ready_i   (be_cancel_ready_i),
       .be_cancel_o         (be_cancel_o),
+      .cancel_one_valid_i  (cancel_one_valid),
+      .cancel_one_ready_o  (cancel_one_ready),
+      .cancel_one_tag_i    (cancel_one),
       .sqf_idle_i          (sqf_idle),
       .cmd_idle_i          (cmd_idle),
       .prp_idle_i          (prp_idle),
@@ -632,6 +638,9 @@ module tn_top
       .abort_slots_i    (abort_slots),
       .abort_hit_valid_o(abort_hit_valid),
       .abort_hit_o      (abort_hit),
+      .cancel_valid_o   (cancel_one_valid),
+      .cancel_ready_i   (cancel_one_ready),
+      .cancel_o         (cancel_one),
       .held_count_o     (held_count),
       .rb_valid_i       (cmd_rb_valid),
       .rb_ready_o       (cmd_rb_ready),

@@ -197,6 +197,28 @@ in one cycle, decode waits. Decode sends its hit before the command's
 completion request, so tn_ctl closes the slot as aborted before the
 completion note could bring the slot's count to zero.
 
+When the sequencer's check hits after at least one chunk of the command has
+gone out, those chunks may be at the back end, and we ask it to cancel them.
+The sequencer first sends a STOP that leaves the total at the full chunk
+count and carries Command Abort Requested. The progress entry keeps the
+first status it is given, so the answers of the cancelled chunks, which may
+carry any status, cannot replace it, and the command cannot finish yet
+because its total is still above what was dispatched. In the same cycle the
+hit pulses and ``cancel_q`` is set. The cancel-one (the job's tag) is
+presented to tn_ctl once the sequencer's descriptor register is empty, so
+every read descriptor of the command has been taken in an earlier cycle.
+The sequencer then skips and drains the PRP records as for a failure, and
+its trimming STOP waits until the cancel-one has been taken. Only that STOP
+can make done equal to total, so the completion request, and with it the
+tag's return, always comes after the cancel. A write chunk whose data was
+still being read when the hit came sends its descriptor later from
+``tn_cmd_resp``, after the cancel, and the back end carries it out.
+
+For example, an Abort armed for a 2 MiB read while 128 of its chunks hold
+every slot stops it at chunk 128. The back end takes the cancel-one,
+answers the 128 chunks early, and the command completes with Command Abort
+Requested once the last answer is counted.
+
 Dispatch stop
 ^^^^^^^^^^^^^
 

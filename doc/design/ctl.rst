@@ -62,6 +62,26 @@ A reset always sends its own cancel-all, even if an abrupt shutdown's
 cancel is taken in the same cycle, because a descriptor issued in that
 cycle could have reached the back end after the first one.
 
+Cancel port
+^^^^^^^^^^^
+
+The back-end cancel port carries our cancel-all and the cancel-one requests
+of tn_cmd's chunk sequencer. ``one_shown_q`` remembers that the port showed
+a cancel-one that was not taken. Cancel-all is shown when it is pending and
+``one_shown_q`` is clear, and a cancel-one otherwise, so whatever the port
+presents stays until the back end takes it. RESET_CANCEL moves on only when
+the cancel-all itself is taken. The mux select comes from two flops, which
+keeps the port's payload path short.
+
+=========================  ===============  ==================================
+Pending                    ``one_shown_q``  Port shows
+=========================  ===============  ==================================
+Cancel-all only            0                Cancel-all
+Cancel-one only            0 or 1           Cancel-one
+Both                       0                Cancel-all, the cancel-one waits
+Both                       1                Cancel-one, the cancel-all waits
+=========================  ===============  ==================================
+
 Abort slots
 ^^^^^^^^^^^
 
@@ -93,7 +113,7 @@ CLEAR), while a pulse or register-bus response is presented, and while an
 Abort slot is about to close. The waits for firmware are not busy, since
 firmware's APB access wakes the instance.
 
-Assertions cover the cancel handshake, a one-cycle clear, enables only
-while ready, no enable while a reset cancel is pending, FLR clear only with
+Assertions cover the cancel handshake, a cancel-one held while shown, a
+one-cycle clear, enables only while ready, no enable while a reset cancel is pending, FLR clear only with
 clear, SHST complete only in SHUT_DONE or a later reset, the Abort count
 never underflowing and never passing the I/O tag count, and slot states.

@@ -96,8 +96,11 @@ An Abort slot is armed with the SQID and CID in ABORT_ID. Arming records the
 current fetch sequence number and the number of I/O commands that have been
 fetched but have not yet sent their completion request. Only those commands
 can match. A matching command completes with Command Abort Requested when it
-is decoded, or before its next chunk is dispatched, after its dispatched
-chunks have finished. The slot closes as aborted on a match, and as not
+is decoded, or when it is checked before its next chunk is dispatched. In
+the second case no further chunk is dispatched. If some were, a cancel-one
+with the command's tag goes to the back end (see Back-end interface), and
+the command completes once that cancel has been taken and every dispatched
+chunk has been answered and has finished its data transfer. The slot closes as aborted on a match, and as not
 aborted once every one of the counted commands has sent its completion
 request, which includes the matching command completing normally. A slot
 armed while no I/O command is in flight closes at once as not aborted, as

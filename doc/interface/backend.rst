@@ -47,9 +47,20 @@ chunks fail, the first failure to arrive is reported.
 Cancel
 ~~~~~~
 
-``be_cancel_o`` is 11 bits: all [10] and tag [9:0]. Cancel-all is sent at the
-start of a controller reset, an FLR and an abrupt shutdown. The back end
-still answers every descriptor, cancelled ones with any status. The format
-can name one tag, but the block does not send cancel-one. An aborted command
-lets its dispatched chunks finish, so a late cancel could never reach a tag
-that has already been reused.
+``be_cancel_o`` is 11 bits: all [10] and tag [9:0]. Cancel-all (all = 1, tag
+0) is sent at the start of a controller reset, an FLR and an abrupt
+shutdown. Cancel-one (all = 0) names the tag of an I/O command that an Abort
+slot matched after some of its chunks had been dispatched. The back end
+still answers every descriptor exactly once, cancelled ones with any status.
+
+A cancel-one is presented only after every read, flush or write zeroes
+descriptor of its command has been taken in an earlier cycle, so it covers
+all of them. The descriptor of a write or dataset management chunk whose
+data was still being read from the host when the Abort matched may follow
+the cancel-one, and the back end then carries it out as usual. The command
+completes only after its cancel-one has been taken, and its tag is freed
+only after that, so a cancel-one never reaches a tag that has been reused.
+
+Cancel-one and cancel-all share the port. A cancel that the port is
+presenting stays until it is taken. When both are waiting and neither is
+presented yet, cancel-all goes first.

@@ -38,7 +38,8 @@ valid. An FLR begins in the cycle after ``flr_req_i`` rises. From then on:
    already handed to the host interface is still issued, and is answered
    before step 3 ends.
 2. One cancel-all is sent on ``be_cancel_o`` (all = 1), starting in the
-   next cycle. A reset sends its own cancel-all even when an abrupt
+   next cycle, or once a cancel-one that the port was already presenting
+   has been taken. A reset sends its own cancel-all even when an abrupt
    shutdown has sent one.
 3. The sequencer waits until every back-end descriptor has been answered,
    every host read and write has returned and every buffer transaction has

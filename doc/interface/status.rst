@@ -52,8 +52,9 @@ PRP list entries or write data were read
 
 Only the first of these to reach the command counts. Its chunks already
 dispatched still finish, no further chunk is dispatched, and a later failure
-of the same command does not change the status. An Abort match gives its
-status only when no chunk of the command has failed before it.
+of the same command does not change the status. The answers of chunks that
+an Abort cancelled are such later failures. An Abort match gives its status
+only when no chunk of the command has failed before it.
 
 Admin commands
 ~~~~~~~~~~~~~~

@@ -68,6 +68,9 @@ module tn_cmd
     input  abort_slot_t [ABORT_SLOTS-1:0] abort_slots_i,
     output logic                          abort_hit_valid_o,
     output abort_hit_t                    abort_hit_o,
+    output logic                          cancel_valid_o,
+    input  logic                          cancel_ready_i,
+    output tag_t                          cancel_o,
     output logic        [        TAG_W:0] held_count_o,
     // Firmware registers
     input  logic                          rb_valid_i,
@@ -351,6 +354,9 @@ module tn_cmd
       .abort_open_i    (abort_open),
       .hit_valid_o     (disp_hit_valid),
       .hit_o           (disp_hit),
+      .cancel_valid_o  (cancel_valid_o),
+      .cancel_ready_i  (cancel_ready_i),
+      .cancel_o        (cancel_o),
       .busy_o          (disp_busy),
       .idle_o          (disp_idle)
   );

@@ -4,7 +4,8 @@
 // chunk needs its PRP record and a free slot, then goes to tn_dma, and a
 // read chunk also goes to the back end once tn_dma has its descriptor. A
 // command that fails or is aborted stops before its next chunk, abandons the
-// rest of its PRP request and trims its chunk total in the progress RAM.
+// rest of its PRP request and trims its chunk total in the progress RAM. An
+// abort that finds chunks already sent also asks the back end to cancel-one.
 module tn_cmd_disp
   import tn_pkg::*;
   import tn_cmd_pkg::*;
@@ -57,6 +58,9 @@ module tn_cmd_disp
     input  logic        [       ABORT_SLOTS-1:0] abort_open_i,
     output logic                                 hit_valid_o,
     output abort_hit_t                           hit_o,
+    output logic                                 cancel_valid_o,
+    input  logic                                 cancel_ready_i,
+    output tag_t                                 cancel_o,
     output logic                                 busy_o,
     output logic                                 idle_o
 );
@@ -97,6 +101,9 @@ module tn_cmd_disp
   logic issue;
   logic pop;
   logic hit_pulse;
+  logic abort_now;
+  logic cancel_q;
+  logic cancel_load;
 
   logic dmac_valid_q, desc_valid_q, dgo_valid_q;
   dma_chunk_t dmac_q;
@@ -140,7 +147,8 @@ module tn_cmd_disp
     end
   end
 
-  assign hit_any = ((match_q & abort_open_i) != '0);
+  assign hit_any   = ((match_q & abort_open_i) != '0);
+  assign abort_now = hit_any && !failed_q;
 
   always_comb begin
     hit_index = '0;
@@ -202,6 +210,7 @@ module tn_cmd_disp
     stop_status_d = stop_status_q;
     pop = 1'b0;
     hit_pulse = 1'b0;
+    cancel_load = 1'b0;
     load_desc = 1'b0;
     prpc_ready_o = 1'b0;
     op_valid_o = 1'b0;
@@ -239,9 +248,23 @@ module tn_cmd_disp
       end
 
       C_RUN: begin
-        if (io_job && (failed_q || hit_any)) begin
-          hit_pulse = hit_any && !failed_q;
-          stop_status_d = (hit_any && !failed_q) ? ST_ABORT : STATUS_OK;
+        if (io_job && abort_now && (chunk_q != '0)) begin
+          // Chunks may be at the back end. The status goes in first, so the
+          // answers of cancelled chunks cannot replace it, and the total
+          // stays above what was dispatched until the cancel has been taken.
+          op_valid_o = 1'b1;
+          op_o.op = OP_STOP;
+          op_o.total = TOTAL_W'(job_i.last_chunk) + 1'b1;
+          op_o.status = ST_ABORT;
+          if (op_ready_i) begin
+            hit_pulse = 1'b1;
+            cancel_load = 1'b1;
+            stop_status_d = ST_ABORT;
+            state_d = C_SKIP;
+          end
+        end else if (io_job && (failed_q || hit_any)) begin
+          hit_pulse = abort_now;
+          stop_status_d = abort_now ? ST_ABORT : STATUS_OK;
           state_d = no_data_job ? C_STOP : C_SKIP;
         end else if (no_data_job) begin
           if (dispatch_en_i && out_free) begin
@@ -287,11 +310,11 @@ module tn_cmd_disp
       end
 
       C_STOP: begin
-        op_valid_o = 1'b1;
+        op_valid_o = !cancel_q;
         op_o.op = OP_STOP;
         op_o.total = TOTAL_W'(chunk_q);
         op_o.status = stop_status_q;
-        if (op_ready_i) begin
+        if (op_ready_i && !cancel_q) begin
           pop = 1'b1;
           state_d = C_IDLE;
         end
@@ -307,6 +330,23 @@ module tn_cmd_disp
   assign xdone_o = '{tag: job_i.tag, error: 1'b1};
   assign hit_valid_o = hit_pulse;
   assign hit_o.slot = hit_index;
+
+  // Cancel-one follows the command's last descriptor from this sequencer,
+  // and the trimming STOP waits for it, so the tag cannot be reused first.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cancel_q <= 1'b0;
+    end else if (clr_i) begin
+      cancel_q <= 1'b0;
+    end else if (cancel_load) begin
+      cancel_q <= 1'b1;
+    end else if (cancel_valid_o && cancel_ready_i) begin
+      cancel_q <= 1'b0;
+    end
+  end
+
+  assign cancel_valid_o = cancel_q && !desc_valid_q;
+  assign cancel_o = job_i.tag;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -458,7 +498,7 @@ module tn_cmd_disp
   assign waits_for_input = (state_q == C_RUN) && data_job && !(io_job && (failed_q || hit_any))
       && (!prpc_valid_i || (record_ok && !slot_avail_i));
 
-  assign busy_o = dmac_valid_q || desc_valid_q || dgo_valid_q
+  assign busy_o = dmac_valid_q || desc_valid_q || dgo_valid_q || cancel_q
       || ((state_q == C_IDLE) && job_valid_i)
       || ((state_q != C_IDLE) && (state_q != C_DRAIN) && !waits_for_input)
       || ((state_q == C_DRAIN) && prpc_valid_i)
@@ -479,6 +519,10 @@ module tn_cmd_disp
   `TN_ASSERT_IMPL(DispRecordLast, issue, prpc_i.last == last, clk_i, rst_ni)
   `TN_ASSERT_IMPL(DispRecordExpected, prpc_valid_i && prpc_ready_o, data_job, clk_i, rst_ni)
   `TN_ASSERT_IMPL(DispOneOutput, load_dmac || load_desc || load_dgo, out_free, clk_i, rst_ni)
+  `TN_ASSERT_HANDSHAKE(DispCancelStable, cancel_valid_o, cancel_ready_i, cancel_o, clk_i,
+                       rst_ni && !clr_i)
+  `TN_ASSERT_IMPL(DispCancelOwnCommand, cancel_q,
+                  (state_q == C_SKIP) || (state_q == C_DRAIN) || (state_q == C_STOP), clk_i, rst_ni)
   `TN_ASSERT_IMPL(DispChunkInRange, state_q != C_IDLE, chunk_q <= job_i.last_chunk, clk_i, rst_ni)
 
 endmodule

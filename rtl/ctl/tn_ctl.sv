@@ -32,6 +32,9 @@ module tn_ctl
     output logic                          be_cancel_valid_o,
     input  logic                          be_cancel_ready_i,
     output be_cancel_t                    be_cancel_o,
+    input  logic                          cancel_one_valid_i,
+    output logic                          cancel_one_ready_o,
+    input  tag_t                          cancel_one_tag_i,
     input  logic                          sqf_idle_i,
     input  logic                          cmd_idle_i,
     input  logic                          prp_idle_i,
@@ -93,6 +96,9 @@ module tn_ctl
   logic flr_q;
   logic cancel_q;
   logic cancel_sent_q;
+  logic one_shown_q;
+  logic show_all;
+  logic all_taken;
   logic abrupt_q;
   logic clr_q;
   logic flr_clr_q;
@@ -282,7 +288,7 @@ module tn_ctl
         end
       end
       CTL_RESET_CANCEL: begin
-        if (cancel_q && be_cancel_ready_i) begin
+        if (all_taken) begin
           state_d = CTL_RESET_DRAIN;
         end
       end
@@ -377,7 +383,7 @@ module tn_ctl
       // that one would otherwise escape it.
       if (enter_reset) begin
         cancel_q <= 1'b1;
-      end else if (cancel_q && be_cancel_ready_i) begin
+      end else if (all_taken) begin
         cancel_q <= 1'b0;
       end else if (!cancel_sent_q && abrupt
                    && (enter_shutdown || (state_q == CTL_SHUT_DRAIN))) begin
@@ -386,7 +392,7 @@ module tn_ctl
 
       if (state_q == CTL_CLEAR) begin
         cancel_sent_q <= 1'b0;
-      end else if (enter_reset || (cancel_q && be_cancel_ready_i)) begin
+      end else if (enter_reset || all_taken) begin
         cancel_sent_q <= 1'b1;
       end
 
@@ -413,8 +419,25 @@ module tn_ctl
   assign flr_clr_o = flr_clr_q;
   assign flr_done_o = flr_done_q;
   assign adm_load_o = adm_load_q;
-  assign be_cancel_valid_o = cancel_q;
-  assign be_cancel_o = '{all: 1'b1, tag: '0};
+
+  // Cancel port
+  // A cancel-one from tn_cmd shares the port with our cancel-all. Whichever
+  // the port is showing stays until taken, and otherwise cancel-all goes
+  // first.
+  assign show_all = cancel_q && !one_shown_q;
+  assign all_taken = show_all && be_cancel_ready_i;
+  assign be_cancel_valid_o = cancel_q || cancel_one_valid_i;
+  assign be_cancel_o = show_all ? '{all: 1'b1, tag: '0} : '{all: 1'b0, tag: cancel_one_tag_i};
+  assign cancel_one_ready_o = be_cancel_ready_i && !show_all;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      one_shown_q <= 1'b0;
+    end else begin
+      one_shown_q <= cancel_one_valid_i && !show_all && !be_cancel_ready_i;
+    end
+  end
+
   assign evt_enabled_o = evt_enabled_q;
   assign evt_reset_quiet_o = evt_reset_quiet_q;
   assign evt_shutdown_quiet_o = evt_shutdown_quiet_q;
@@ -460,6 +483,7 @@ module tn_ctl
   `TN_ASSERT(CtlNoWorkDuringReset,
              !(fetch_en_o || dispatch_en_o || cpl_en_o) || !cancel_q || (state_q == CTL_SHUT_DRAIN),
              clk_i, rst_ni)
+  `TN_ASSERT_IMPL(CtlCancelOneHeld, one_shown_q, cancel_one_valid_i, clk_i, rst_ni)
   `TN_ASSERT(CtlFlrClearWithClear, !flr_clr_o || clr_o, clk_i, rst_ni)
   `TN_ASSERT(
       CtlShstCompleteOnlyDone,

@@ -100,13 +100,13 @@ is decoded, or when it is checked before its next chunk is dispatched. In
 the second case no further chunk is dispatched. If some were, a cancel-one
 with the command's tag goes to the back end (see Back-end interface), and
 the command completes once that cancel has been taken and every dispatched
-chunk has been answered and has finished its data transfer. The slot closes as aborted on a match, and as not
-aborted once every one of the counted commands has sent its completion
-request, which includes the matching command completing normally. A slot
-armed while no I/O command is in flight closes at once as not aborted, as
-does one whose target has already completed and whose older commands are
-all done. Closing raises event 9. Aborts of admin commands are resolved by
-firmware, which holds them.
+chunk has been answered and has finished its data transfer. The slot closes
+as aborted on a match, and as not aborted once every one of the counted
+commands has sent its completion request, which includes the matching
+command completing normally. A slot armed while no I/O command is in flight
+closes at once as not aborted, as does one whose target has already
+completed and whose older commands are all done. Closing raises event 9.
+Aborts of admin commands are resolved by firmware, which holds them.
 
 A slot is idle, armed or closed. Arm is taken only by an idle slot, or by a
 closed slot in the same write as release. Release is ignored while the slot

@@ -41,8 +41,9 @@ Response
 status [14:0] in the CQE DW3[31:17] layout (DNR [14], M [13], CRD [12:11],
 SCT [10:8], SC [7:0]). The back end answers every descriptor exactly once,
 with tag, chunk and slot copied from it, including descriptors it cancels. A
-status other than success becomes the command's status. Where several
-chunks fail, the first failure to arrive is reported.
+status other than success becomes the command's status, unless an Abort
+matched the command first. Where several chunks fail, the first failure to
+arrive is reported.
 
 Cancel
 ~~~~~~
@@ -53,9 +54,8 @@ shutdown. Cancel-one (all = 0) names the tag of an I/O command that an Abort
 slot matched after some of its chunks had been dispatched. The back end
 still answers every descriptor exactly once, cancelled ones with any status.
 
-A cancel-one is presented only after every read, flush or write zeroes
-descriptor of its command has been taken in an earlier cycle, so it covers
-all of them. The descriptor of a write or dataset management chunk whose
+A cancel-one is presented only after every read descriptor of its command
+has been taken in an earlier cycle, so it covers all of them. The descriptor of a write or dataset management chunk whose
 data was still being read from the host when the Abort matched may follow
 the cancel-one, and the back end then carries it out as usual. The command
 completes only after its cancel-one has been taken, and its tag is freed

@@ -65,6 +65,10 @@ devt       dma, cmd     dma_evt_t     h2c: the slot is filled (all buffer
                                       writes answered, all host reads
                                       returned). c2h: the last host burst is
                                       issued and every buffer read returned.
+cancel     cmd, ctl     tag_t         Cancel-one for an aborted command.
+                                      tn_ctl puts it on ``be_cancel_o``.
+                                      The command completes only after
+                                      the handshake.
 cpl        cmd, cq      cpl_req_t     Completion request. Sent only when
                                       every chunk is done and no host read
                                       issued for the command is outstanding.

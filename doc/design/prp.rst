@@ -153,9 +153,8 @@ low the walker treats every context like a skipped one. It issues nothing
 more, moves on from the context it is on and passes over later contexts
 without reading. A list read already presented on ``hrd`` (the walker in
 its issue state) stays up until tn_hif takes it, and its beats are written
-as usual. The stop gates only the walker's next-state decisions, so the
-path from ``hrd_en_i`` is one gate deep and ``hrd_valid_o`` is still a
-decoded flop.
+as usual. The stop feeds only next-state logic, so ``hrd_valid_o`` is
+still a decoded flop.
 
 The emitter keeps going with the entries it has. When the head request is a
 list request, its context has no list read outstanding and an entry the

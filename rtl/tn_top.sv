@@ -172,6 +172,10 @@ module tn_top
   logic fetch_en;
   logic dispatch_en;
   logic cpl_en;
+  logic hrd_en;
+  logic cancel_one_valid;
+  logic cancel_one_ready;
+  tag_t cancel_one;
   logic adm_load;
   logic adm_load_done;
   fw_evt_t fw_evt;
@@ -388,11 +392,15 @@ module tn_top
       .fetch_en_o          (fetch_en),
       .dispatch_en_o       (dispatch_en),
       .cpl_en_o            (cpl_en),
+      .hrd_en_o            (hrd_en),
       .adm_load_o          (adm_load),
       .adm_load_done_i     (adm_load_done),
       .be_cancel_valid_o   (be_cancel_valid_o),
       .be_cancel_ready_i   (be_cancel_ready_i),
       .be_cancel_o         (be_cancel_o),
+      .cancel_one_valid_i  (cancel_one_valid),
+      .cancel_one_ready_o  (cancel_one_ready),
+      .cancel_one_tag_i    (cancel_one),
       .sqf_idle_i          (sqf_idle),
       .cmd_idle_i          (cmd_idle),
       .prp_idle_i          (prp_idle),
@@ -633,6 +641,9 @@ module tn_top
       .abort_slots_i    (abort_slots),
       .abort_hit_valid_o(abort_hit_valid),
       .abort_hit_o      (abort_hit),
+      .cancel_valid_o   (cancel_one_valid),
+      .cancel_ready_i   (cancel_one_ready),
+      .cancel_o         (cancel_one),
       .held_count_o     (held_count),
       .rb_valid_i       (cmd_rb_valid),
       .rb_ready_o       (cmd_rb_ready),
@@ -653,6 +664,7 @@ module tn_top
       .ret_i       (ram_ret),
       .busy_o      (unit_busy[U_PRP]),
       .idle_o      (prp_idle),
+      .hrd_en_i    (hrd_en),
       .prp_valid_i (prp_valid),
       .prp_ready_o (prp_ready),
       .prp_i       (prp),
@@ -677,6 +689,7 @@ module tn_top
       .ret_i          (ram_ret),
       .busy_o         (unit_busy[U_DMA]),
       .idle_o         (dma_idle),
+      .hrd_en_i       (hrd_en),
       .dmac_valid_i   (dmac_valid),
       .dmac_ready_o   (dmac_ready),
       .dmac_i         (dmac),

@@ -14,11 +14,19 @@ pulses ``adm_load_o`` and waits in LOAD for ``adm_load_done_i``. Then RDY
 rises and event 6 fires. In READY the three enables are high.
 
 The enables are the one place where we look at CC directly instead of at
-the state. ``fetch_en_o`` is READY and CC.EN and SHN = 0, and the other two
-are "READY or shutting down" and CC.EN. So in the very cycle CC.EN reads 0,
-which is the cycle the host's B response can first appear, nothing new is
-fetched, dispatched or completed. Waiting one cycle for the state register
-would let a CQE slip out after the host saw its write complete.
+the state. ``fetch_en_o`` is READY and CC.EN and SHN = 0, and
+``dispatch_en_o`` and ``cpl_en_o`` are "READY or shutting down" and CC.EN.
+So in the very cycle CC.EN reads 0, which is the cycle the host's B
+response can first appear, nothing new is fetched, dispatched or completed.
+Waiting one cycle for the state register would let a CQE slip out after the
+host saw its write complete.
+
+``hrd_en_o`` stops host reads in tn_prp and tn_dma (tn_sqf already stops
+with ``fetch_en_o``). It is ``dispatch_en_o`` with SHN[1] clear and the
+``abrupt_q`` flop clear. ``abrupt_q`` is set by SHN[1] while dispatch is
+enabled and cleared in CLEAR, so an abrupt shutdown keeps reads stopped
+even if the host writes SHN back to 00b. Like the other enables it falls in
+the cycle CC.EN reads 0.
 
 A reset request (CC.EN low or ``flr_req_i`` high) from any running state
 goes to RESET_CANCEL, which holds ``be_cancel_valid_o`` until the back end
@@ -54,6 +62,26 @@ A reset always sends its own cancel-all, even if an abrupt shutdown's
 cancel is taken in the same cycle, because a descriptor issued in that
 cycle could have reached the back end after the first one.
 
+Cancel port
+^^^^^^^^^^^
+
+The back-end cancel port carries our cancel-all and the cancel-one requests
+of tn_cmd's chunk sequencer. ``one_shown_q`` remembers that the port showed
+a cancel-one that was not taken. Cancel-all is shown when it is pending and
+``one_shown_q`` is clear, and a cancel-one otherwise, so whatever the port
+presents stays until the back end takes it. RESET_CANCEL moves on only when
+the cancel-all itself is taken. The mux select comes from two flops, which
+keeps the port's payload path short.
+
+=========================  ===============  ==================================
+Pending                    ``one_shown_q``  Port shows
+=========================  ===============  ==================================
+Cancel-all only            0                Cancel-all
+Cancel-one only            0 or 1           Cancel-one
+Both                       0                Cancel-all, the cancel-one waits
+Both                       1                Cancel-one, the cancel-all waits
+=========================  ===============  ==================================
+
 Abort slots
 ^^^^^^^^^^^
 
@@ -85,7 +113,7 @@ CLEAR), while a pulse or register-bus response is presented, and while an
 Abort slot is about to close. The waits for firmware are not busy, since
 firmware's APB access wakes the instance.
 
-Assertions cover the cancel handshake, a one-cycle clear, enables only
-while ready, no enable while a reset cancel is pending, FLR clear only with
+Assertions cover the cancel handshake, a cancel-one held while shown, a
+one-cycle clear, enables only while ready, no enable while a reset cancel is pending, FLR clear only with
 clear, SHST complete only in SHUT_DONE or a later reset, the Abort count
 never underflowing and never passing the I/O tag count, and slot states.

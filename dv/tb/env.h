@@ -152,6 +152,7 @@ class Env {
   uint64_t window_start = 0;
 
   std::function<void()> each_cycle;
+  std::function<void()> after_edge;  // sees the outputs of the next cycle before the peers drive it
   std::function<void(unsigned vector, uint64_t aw_cycle)> on_msix;
   std::function<void(unsigned cq, const Cmd& c, uint64_t aw_cycle)> on_cqe_seen;
   std::function<void(unsigned sq, unsigned entries, uint64_t cycle)> on_sqe_read;
@@ -204,7 +205,7 @@ class Env {
     top->clk_i = 0;
     top->rst_ni = 0;
     top->test_en_i = 0;
-    top->qreqn_i = 1;
+    top->qreqn_i = !qc.requesting();
     top->msix_en_i = 1;
     top->msix_fmask_i = 0;
     top->flr_req_i = 0;
@@ -269,6 +270,7 @@ class Env {
     } else {
       clock_stopped_cycles++;
     }
+    if (after_edge) after_edge();
     if (!in_reset) {
       host.post_edge(now);
       buf.post_edge(now);

@@ -162,3 +162,109 @@ lost. The fetch-done of a fetch must reach the queue table ahead of the SQ
 head reads of its commands, or a CQE's SQHD can miss its own entry. The
 second rule rests on pipeline depth, as described in the interface
 specification's ordering section.
+
+Code review of the first landing
+--------------------------------
+
+A read of the first complete RTL found the cases below. Each fix came with
+a test that fails on the RTL before it and passes after it, unless the row
+says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 10 30 14
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - CR-1
+     - The buffer write channel stalls during a stream of writes, so tn_dma
+       cannot take its R beats. One routing register in tn_hif served all
+       three read clients, so SQE and PRP list beats waited behind the data
+       beats and a doorbell on another queue got no SQE until the stall
+       ended. A stalled SQE hand-off held data beats the same way.
+     - cross-queue stall
+     - One beat buffer per read client (256, 128 and 1,024 beats) with
+       credits taken at AR grant. RREADY stays high after reset.
+     - ``review_read_isolation``, ``sqe_under_write_hold``, unit
+       ``hif/dma_stall``, ``hif/sqf_stall``, ``hif/prp_stall``,
+       ``hif/random``
+   * - CR-2
+     - 100 SQs are blocked on a full CQ while a second CQ fills and drains
+       again and again. Every drain released all 100, each spent a
+       zero-count reserve, and a doorbell on the second CQ's SQ waited 125
+       to 144 cycles for its SQE read.
+     - latency
+     - A flop copy of each SQ's CQ binding. The unblocking CQ number is
+       registered and compared in the next cycle, and only that CQ's SQs
+       are released. Two CQs unblocking in one cycle release every blocked
+       SQ.
+     - ``review_cq_release_own`` (at most 15 cycles), unit
+       ``qtab/release_own_cq``
+   * - CR-3
+     - Parked CQs were thought to drain lowest number first, so a CQ that
+       keeps parking could starve a higher one.
+     - none found
+     - No change. The drain picker is a two-level round robin and each CQ
+       has at most one drain in flight, so drain-ready CQs take turns.
+     - ``review_drain_round_robin``, unit ``cq/drain_two_cqs``. Both pass
+       on the RTL before and after, because no fault was found.
+   * - CR-4
+     - A controller reset, FLR or abrupt shutdown lands during 2 MiB PRP
+       list walks. tn_prp went on issuing list reads and tn_dma data reads
+       long after the reset began (up to 1,718 cycles).
+     - protocol
+     - A host read enable from tn_ctl stops the walker and the data mover
+       as it already stopped fetch. Requests left without entries or data
+       end with Internal Error. At most five reads already under way reach
+       AR after the stop.
+     - ``reset_list_walk_cc``, ``reset_list_walk_flr``,
+       ``reset_list_walk_abrupt``, unit ``prp/read_stop``,
+       ``prp/read_stop_gated``
+   * - CR-5
+     - A CQE's SQHD covering its own entry rested on pipeline depth, with
+       no interlock and no check.
+     - hang of a host waiting for SQ space
+     - The margin and its exception (an older fetch of the SQ still out)
+       are stated in the ordering section of the interface specification,
+       and a checker bound into every top-level test asserts the rule.
+     - ``sqhd_own_entry``, the checker in every top-level test (it fires
+       on a copy with the fetch-done held back 15 cycles)
+   * - CR-6
+     - From a random initial state, a RAM wrapper address check fired at
+       the first clock edge, before reset reached the caller's address
+       flops (``reset_assertions`` seeds 3 and 7).
+     - false failure
+     - The wrappers take ``rst_ni``, which only their checks use.
+     - ``reset_assertions`` seeds 3, 7, 36 and 52, and more seeds of the
+       short tests in the suite
+   * - CR-7
+     - ``qreqn_i`` low at reset release. The device left reset in Q_RUN
+       with ``qacceptn_o`` high, took the low ``qreqn_i`` as a request and
+       denied it. The AMBA Low Power Interface Specification (Q-Channel,
+       device reset) has a device in reset in Q_STOPPED.
+     - protocol
+     - Reset into Q_STOPPED with ``qacceptn_o`` and ``qdeny_o`` low, the
+       synchronizer reset to 0, exit through Q_EXIT, READY from the first
+       Q_RUN cycle, and a waiting APB transfer started in Q_EXIT.
+     - ``reset_ports_quiet``, ``qchan_reset_exit``,
+       ``qchan_exit_first_cycle``
+   * - CR-8
+     - Abort of a 2 MiB read with its chunks at a slow back end. No
+       cancel-one was sent, and the command completed about 70,000 cycles
+       later.
+     - latency, unused port field
+     - The Abort status is recorded first, then cancel-one is sent after
+       the last read descriptor. The completion waits until the cancel is
+       taken, so a cancel never reaches a reused tag. Cancel-one and
+       cancel-all share the port in tn_ctl.
+     - ``abort_cancel_one``, ``abort_hit``
+   * - CR-9
+     - tn_regs (709 lines) and tn_dma_h2c (691) were past the split point
+       of about 600 lines of logic.
+     - style
+     - The register file moved to tn_regs_file and the slot-write stage
+       to tn_dma_h2c_wr.
+     - The whole suite, unchanged

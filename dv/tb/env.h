@@ -152,6 +152,7 @@ class Env {
   uint64_t window_start = 0;
 
   std::function<void()> each_cycle;
+  std::function<void()> after_edge;  // sees the outputs of the next cycle before the peers drive it
   std::function<void(unsigned vector, uint64_t aw_cycle)> on_msix;
   std::function<void(unsigned cq, const Cmd& c, uint64_t aw_cycle)> on_cqe_seen;
   std::function<void(unsigned sq, unsigned entries, uint64_t cycle)> on_sqe_read;
@@ -204,7 +205,7 @@ class Env {
     top->clk_i = 0;
     top->rst_ni = 0;
     top->test_en_i = 0;
-    top->qreqn_i = 1;
+    top->qreqn_i = !qc.requesting();
     top->msix_en_i = 1;
     top->msix_fmask_i = 0;
     top->flr_req_i = 0;
@@ -236,7 +237,7 @@ class Env {
         {"m_host_awvalid_o", t->m_host_awvalid_o}, {"m_host_wvalid_o", t->m_host_wvalid_o},
         {"m_buf_arvalid_o", t->m_buf_arvalid_o},   {"m_buf_awvalid_o", t->m_buf_awvalid_o},
         {"m_buf_wvalid_o", t->m_buf_wvalid_o},     {"be_desc_valid_o", t->be_desc_valid_o},
-        {"be_cancel_valid_o", t->be_cancel_valid_o}, {"qacceptn_o low", !t->qacceptn_o},
+        {"be_cancel_valid_o", t->be_cancel_valid_o}, {"qacceptn_o", t->qacceptn_o},
         {"qdeny_o", t->qdeny_o},                   {"qactive_o low", !t->qactive_o},
         {"aspm_idle_o", t->aspm_idle_o},           {"fw_irq_o", t->fw_irq_o},
         {"flr_done_o", t->flr_done_o}};
@@ -269,6 +270,7 @@ class Env {
     } else {
       clock_stopped_cycles++;
     }
+    if (after_edge) after_edge();
     if (!in_reset) {
       host.post_edge(now);
       buf.post_edge(now);

@@ -66,6 +66,11 @@ class HostAxi {
   unsigned bresp_err_next = 0;
   unsigned stray_r = 0, stray_b = 0;  // responses to send with nothing outstanding
 
+  // Reads stop at a reset. An AR whose ARVALID first rose in or after
+  // stop_from fails the test, also one taken before the stop was armed.
+  uint64_t stop_from = UINT64_MAX;
+  uint64_t late_reads = 0;
+
   // Figures
   uint64_t r_beats = 0, r_payload_beats = 0, w_beats = 0, w_payload_beats = 0;
   std::function<bool(uint64_t addr)> is_data_addr;
@@ -80,7 +85,15 @@ class HostAxi {
   size_t writes_outstanding() const { return awq_.size() + bq_.size(); }
   bool idle() const { return reads_outstanding() == 0 && writes_outstanding() == 0 && !r_valid_; }
 
+  void stop_reads_from(uint64_t cycle) {
+    stop_from = cycle;
+    for (auto& [raised, addr] : ar_log_) late_read(raised, addr);
+  }
+  void allow_reads() { stop_from = UINT64_MAX; }
+
   void reset() {
+    ar_log_.clear();
+    ar_waiting_ = false;
     rq_.clear();
     awq_.clear();
     bq_.clear();
@@ -108,7 +121,9 @@ class HostAxi {
     w_hold_.step(t->m_host_wvalid_o, ready_w_,
                  std::make_tuple(wd, (uint64_t)t->m_host_wstrb_o, (uint64_t)t->m_host_wlast_o));
 
-    // AR
+    // AR, with the cycle its valid rose
+    if (t->m_host_arvalid_o && !ar_waiting_) ar_raised_ = now;
+    ar_waiting_ = t->m_host_arvalid_o && !ready_ar_;
     if (t->m_host_arvalid_o && ready_ar_) {
       HostRead r;
       r.id = t->m_host_arid_o;
@@ -123,6 +138,9 @@ class HostAxi {
       TB_CHECK(t->m_host_arburst_o == 1, "host AR burst %u", t->m_host_arburst_o);
       TB_CHECK((start >> 12) == (end >> 12), "host AR crosses 4 KiB at %llx len %u", (unsigned long long)r.addr, r.len);
       TB_CHECK(r.id < 64, "host ARID %u", r.id);
+      late_read(ar_raised_, r.addr);
+      ar_log_.push_back({ar_raised_, r.addr});
+      if (ar_log_.size() > 256) ar_log_.pop_front();
       r.resp = inject ? inject(r.addr) : HResp::OK;
       auto& q = rq_[r.id];
       if (!q.empty() && q.back().due > r.due) r.due = q.back().due;
@@ -222,6 +240,13 @@ class HostAxi {
   }
 
  private:
+  void late_read(uint64_t raised, uint64_t addr) {
+    if (raised < stop_from) return;
+    late_reads++;
+    fail("host AR %llx raised @%llu, after reads stopped @%llu", (unsigned long long)addr, (unsigned long long)raised,
+         (unsigned long long)stop_from);
+  }
+
   // One beat on the highest ID with no read outstanding and none being asked for
   void pick_stray() {
     if (!rq_.empty() || top->m_host_arvalid_o) return;
@@ -283,6 +308,9 @@ class HostAxi {
   std::deque<HostWrite> awq_;
   std::deque<std::pair<uint64_t, uint8_t>> bq_;
   bool ready_ar_ = false, ready_aw_ = false, ready_w_ = false;
+  bool ar_waiting_ = false;
+  uint64_t ar_raised_ = 0;
+  std::deque<std::pair<uint64_t, uint64_t>> ar_log_;
   bool r_valid_ = false, r_last_ = false, r_user_ = false, r_payload_ = false;
   unsigned r_id_ = 0, r_resp_ = 0;
   Beat r_beat_{};

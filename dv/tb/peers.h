@@ -370,9 +370,11 @@ class Backend {
 struct RegOp {
   bool write = false;
   uint32_t addr = 0, data = 0;
+  uint32_t strb = 0xf;
   bool done = false, err = false;
   uint32_t rdata = 0;
   uint64_t accepted = 0, finished = 0;
+  bool aw_taken = false, w_taken = false;
 };
 using RegOpP = std::shared_ptr<RegOp>;
 
@@ -381,15 +383,17 @@ class AxilMaster {
  public:
   Vtn_top* top;
   double bp = 0.0;
+  bool pipelined = false;  // present the next write before the last B returns
   std::function<void(const RegOp&)> on_write_accept;
 
   explicit AxilMaster(Vtn_top* t) : top(t) {}
 
-  RegOpP push(bool write, uint32_t addr, uint32_t data) {
+  RegOpP push(bool write, uint32_t addr, uint32_t data, uint32_t strb = 0xf) {
     auto op = std::make_shared<RegOp>();
     op->write = write;
     op->addr = addr;
     op->data = data;
+    op->strb = strb;
     (write ? wq_ : rq_).push_back(op);
     return op;
   }
@@ -398,8 +402,8 @@ class AxilMaster {
     co_await until([op = op.get()] { return op->done; });
     co_return op->rdata;
   }
-  Task<> write(uint32_t addr, uint32_t data) {
-    auto op = push(true, addr, data);
+  Task<> write(uint32_t addr, uint32_t data, uint32_t strb = 0xf) {
+    auto op = push(true, addr, data, strb);
     co_await until([op = op.get()] { return op->done; });
   }
   // Posted write, for doorbells
@@ -411,7 +415,8 @@ class AxilMaster {
     for (auto& op : rq_) op->done = op->err = true;
     wq_.clear();
     rq_.clear();
-    aw_done_ = w_done_ = ar_done_ = false;
+    aw_next_ = w_next_ = 0;
+    ar_done_ = false;
     b_hold_.reset();
     r_hold_.reset();
   }
@@ -421,23 +426,28 @@ class AxilMaster {
     b_hold_.step(t->s_axil_bvalid_o, t->s_axil_bready_i, (uint32_t)t->s_axil_bresp_o);
     r_hold_.step(t->s_axil_rvalid_o, t->s_axil_rready_i,
                  std::make_pair((uint32_t)t->s_axil_rdata_o, (uint32_t)t->s_axil_rresp_o));
-    if (!wq_.empty()) {
-      auto op = wq_.front();
-      if (t->s_axil_awvalid_i && t->s_axil_awready_o) aw_done_ = true;
-      if (t->s_axil_wvalid_i && t->s_axil_wready_o) w_done_ = true;
-      if (aw_done_ && w_done_ && !op->accepted) {
-        op->accepted = now;
-        if (on_write_accept) on_write_accept(*op);
-      }
-      if (t->s_axil_bvalid_o && t->s_axil_bready_i) {
-        TB_CHECK(aw_done_ && w_done_, "BAR0 B before the write was taken");
+    if (t->s_axil_awvalid_i && t->s_axil_awready_o && aw_next_ < wq_.size()) wq_[aw_next_++]->aw_taken = true;
+    if (t->s_axil_wvalid_i && t->s_axil_wready_o && w_next_ < wq_.size()) wq_[w_next_++]->w_taken = true;
+    for (auto& op : wq_) {
+      if (!op->aw_taken || !op->w_taken) break;
+      if (op->accepted) continue;
+      op->accepted = now;
+      if (on_write_accept) on_write_accept(*op);
+    }
+    if (t->s_axil_bvalid_o && t->s_axil_bready_i) {
+      if (wq_.empty()) {
+        fail("BAR0 B with no write outstanding");
+      } else {
+        auto op = wq_.front();
+        TB_CHECK(op->aw_taken && op->w_taken, "BAR0 B before the write was taken");
         TB_CHECK(t->s_axil_bresp_o == 0, "BAR0 write to %x answered %u", op->addr, t->s_axil_bresp_o);
         op->done = true;
         op->finished = now;
         wq_.pop_front();
-        aw_done_ = w_done_ = false;
+        if (aw_next_) aw_next_--;
+        if (w_next_) w_next_--;
       }
-    } else if (t->s_axil_bvalid_o) {
+    } else if (t->s_axil_bvalid_o && wq_.empty()) {
       fail("BAR0 B with no write outstanding");
     }
     if (!rq_.empty()) {
@@ -462,13 +472,14 @@ class AxilMaster {
 
   void post_edge(uint64_t) {
     Vtn_top* t = top;
-    bool w = !wq_.empty();
-    t->s_axil_awvalid_i = w && !aw_done_;
-    t->s_axil_wvalid_i = w && !w_done_;
-    if (w) {
-      t->s_axil_awaddr_i = wq_.front()->addr;
-      t->s_axil_wdata_i = wq_.front()->data;
-      t->s_axil_wstrb_i = 0xf;
+    // Without pipelining only the oldest write is on the bus
+    size_t limit = pipelined ? wq_.size() : std::min<size_t>(wq_.size(), 1);
+    t->s_axil_awvalid_i = aw_next_ < limit;
+    t->s_axil_wvalid_i = w_next_ < limit;
+    if (aw_next_ < limit) t->s_axil_awaddr_i = wq_[aw_next_]->addr;
+    if (w_next_ < limit) {
+      t->s_axil_wdata_i = wq_[w_next_]->data;
+      t->s_axil_wstrb_i = wq_[w_next_]->strb;
     }
     t->s_axil_bready_i = !chance(bp);
     bool r = !rq_.empty();
@@ -479,7 +490,8 @@ class AxilMaster {
 
  private:
   std::deque<RegOpP> wq_, rq_;
-  bool aw_done_ = false, w_done_ = false, ar_done_ = false;
+  size_t aw_next_ = 0, w_next_ = 0;
+  bool ar_done_ = false;
   HoldCheck<uint32_t> b_hold_{"BAR0 B"};
   HoldCheck<std::pair<uint32_t, uint32_t>> r_hold_{"BAR0 R"};
 };
@@ -490,11 +502,12 @@ class ApbMaster {
   Vtn_top* top;
   explicit ApbMaster(Vtn_top* t) : top(t) {}
 
-  RegOpP push(bool write, uint32_t addr, uint32_t data) {
+  RegOpP push(bool write, uint32_t addr, uint32_t data, uint32_t strb = 0xf) {
     auto op = std::make_shared<RegOp>();
     op->write = write;
     op->addr = addr;
     op->data = data;
+    op->strb = strb;
     q_.push_back(op);
     return op;
   }
@@ -538,7 +551,7 @@ class ApbMaster {
       t->apb_pwrite_i = q_.front()->write;
       t->apb_paddr_i = q_.front()->addr;
       t->apb_pwdata_i = q_.front()->data;
-      t->apb_pstrb_i = 0xf;
+      t->apb_pstrb_i = q_.front()->strb;
     }
   }
 
@@ -550,9 +563,10 @@ class ApbMaster {
 // Q-channel power controller, answers a wake in four cycles
 class QChan {
  public:
-  enum State { RUN, REQUEST, STOPPED, EXIT, DENIED };
+  enum State { RUN, REQUEST, STOPPED, EXIT, DENIED, HELD };
   Vtn_top* top;
-  State state = RUN;
+  State state = EXIT;
+  bool hold_at_reset = false;  // keep qreqn_i low through the next reset
   uint64_t accepts = 0, denies = 0, wakes = 0;
   uint64_t wake_seen = 0, run_again = 0;
 
@@ -561,10 +575,18 @@ class QChan {
   void request() {
     if (state == RUN) state = REQUEST;
   }
+  // Raise qreqn_i after a reset that left it low
+  void release() {
+    if (state == HELD) state = EXIT;
+  }
   // The clock restarts when the power controller raises qreqn_i again
   bool clock_stopped() const { return state == STOPPED; }
+  bool requesting() const { return state == REQUEST || state == STOPPED || state == HELD; }
+  // A reset leaves the device stopped, and it leaves Q_STOPPED as soon as it
+  // sees qreqn_i high
   void reset() {
-    state = RUN;
+    state = hold_at_reset ? HELD : EXIT;
+    hold_at_reset = false;
     wake_count_ = 0;
   }
 
@@ -575,6 +597,9 @@ class QChan {
     if (state == RUN) {
       TB_CHECK(t->qacceptn_o, "Q-channel accept with no request");
       TB_CHECK(!t->qdeny_o, "Q-channel deny with no request");
+    }
+    if (state == HELD || state == EXIT) {
+      TB_CHECK(!t->qdeny_o, "Q-channel deny %s", state == HELD ? "while stopped after reset" : "during the exit");
     }
     switch (state) {
       case RUN:
@@ -607,8 +632,11 @@ class QChan {
       case DENIED:
         if (!t->qdeny_o) state = RUN;
         break;
+      case HELD:
+        TB_CHECK(!t->qacceptn_o, "Q-channel accept high while stopped after reset");
+        break;
     }
-    t->qreqn_i = !(state == REQUEST || state == STOPPED);
+    t->qreqn_i = !requesting();
   }
 
  private:

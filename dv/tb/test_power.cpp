@@ -3,16 +3,6 @@
 
 namespace tb {
 
-// Asks for quiescence and waits for the answer; true when accepted
-static Task<bool> quiesce(Env& env) {
-  env.qc.request();
-  uint64_t t0 = env.now;
-  co_await until(
-      [&env, t0] { return env.qc.state == QChan::STOPPED || env.qc.state == QChan::DENIED || env.now - t0 > 2000; });
-  TB_CHECK(env.qc.state != QChan::REQUEST, "Q-channel request neither accepted nor denied");
-  co_return env.qc.state == QChan::STOPPED;
-}
-
 TB_TEST(qchan_wake_latency) {
   if (!co_await bringup(env, 1, 64)) co_return;
   std::vector<uint64_t> lat;

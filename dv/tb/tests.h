@@ -42,6 +42,16 @@ inline Task<bool> bringup(Env& env, unsigned queues = 1, unsigned size = 64) {
   co_return true;
 }
 
+// Asks for quiescence and waits for the answer; true when accepted
+inline Task<bool> quiesce(Env& env) {
+  env.qc.request();
+  uint64_t t0 = env.now;
+  co_await until(
+      [&env, t0] { return env.qc.state == QChan::STOPPED || env.qc.state == QChan::DENIED || env.now - t0 > 2000; });
+  TB_CHECK(env.qc.state != QChan::REQUEST, "Q-channel request neither accepted nor denied");
+  co_return env.qc.state == QChan::STOPPED;
+}
+
 // Keeps block ranges of commands in flight apart
 class LbaPool {
  public:

@@ -1,0 +1,362 @@
+// Host reads at a reset, Abort by cancel-one, SQHD of a fast completion and resets during shutdown
+#include "tests.h"
+
+namespace tb {
+
+static void any_status_all(Env& env) {
+  for (unsigned q = 0; q < NUM_QUEUES; q++)
+    for (auto& [cid, c] : env.sq[q].out) c->any_status = true;
+}
+
+static bool is_list(uint64_t a) { return a >= LIST_REGION && a < LIST_REGION + REGION_SIZE; }
+
+// Reset kinds that stop host reads
+enum StopKind { STOP_CC, STOP_FLR, STOP_ABRUPT };
+static const char* const STOP_NAMES[] = {"CC.EN", "FLR", "abrupt shutdown"};
+
+// Writes CC and returns the cycle its B response was seen. The reset or
+// shutdown has begun by then.
+static Task<uint64_t> write_cc(Env& env, uint32_t value) {
+  auto op = env.bar.post(R_CC, value);
+  co_await until([op = op.get()] { return op->done; });
+  co_return op->finished;
+}
+
+// Waits for the reset-quiet event and checks every host read has returned
+static Task<bool> reset_quiet(Env& env, const char* what) {
+  uint64_t quiet = env.evt_count[EV_RESET_QUIET], t0 = env.now;
+  co_await until([&env, quiet, t0] { return env.evt_count[EV_RESET_QUIET] > quiet || env.now - t0 > 300000; });
+  if (env.evt_count[EV_RESET_QUIET] == quiet) {
+    fail("%s: reset never went quiet", what);
+    co_return false;
+  }
+  TB_CHECK(env.host.reads_outstanding() == 0, "%s: %zu host reads outstanding at reset quiet", what,
+           env.host.reads_outstanding());
+  TB_CHECK(env.be.idle(), "%s: back end has %zu descriptors open at reset quiet", what, env.be.outstanding());
+  co_await env.apb.write(F_CTL_ACK, 1);
+  co_return true;
+}
+
+// After the acknowledge: CSTS.RDY falls, or flr_done_o rises and the
+// request is dropped
+static Task<> reset_done(Env& env, bool flr) {
+  if (flr) {
+    co_await until([&env] { return env.top->flr_done_o; });
+    env.forget_controller_state(true);
+    env.top->flr_req_i = 0;
+    co_await until([&env] { return !env.top->flr_done_o; });
+    co_return;
+  }
+  for (;;) {
+    uint32_t csts = co_await env.bar.read(R_CSTS);
+    if (!(csts & 1)) break;
+    co_await cycles(20);
+  }
+  env.forget_controller_state(false);
+}
+
+// 2 MiB reads and writes with chained PRP lists are in flight under a slow
+// host, and the reset lands while list pages are being read
+static Task<> list_walk_round(Env& env, StopKind kind, unsigned round) {
+  if (!co_await bringup(env, 2, 64)) co_return;
+  env.host.lat_min = 1500;
+  env.host.lat_max = 3000;
+  env.fw_auto_ack_reset = false;
+
+  uint64_t list_reads = 0;
+  auto scoreboard_ar = env.host.on_ar;
+  env.host.on_ar = [scoreboard_ar, &list_reads](const HostRead& r) {
+    if (is_list(r.addr)) list_reads++;
+    scoreboard_ar(r);
+  };
+  for (unsigned i = 0; i < 6; i++) {
+    PrpOpts o;
+    o.offset = 4 * urand(0, 1023);
+    o.list_offset = 8 * urand(400, 511);
+    env.submit(1 + i % 2, env.make_rw(i % 3 == 2, 1, 4096ull * (i + 8 * round), 4095, o));
+  }
+  co_await until([&list_reads] { return list_reads >= 2; });
+  co_await cycles(urand(0, 2500));
+  unsigned before = list_reads;
+  any_status_all(env);
+
+  uint64_t start = 0;
+  if (kind == STOP_FLR) {
+    env.top->flr_req_i = 1;
+    start = env.now + 1;
+    env.host.stop_reads_from(start);
+  } else {
+    uint32_t cc = 1 | 6 << 16 | 4 << 20;
+    start = co_await write_cc(env, kind == STOP_CC ? cc & ~1u : cc | 2u << 14);
+    env.host.stop_reads_from(start);
+  }
+  note("%s at round %u: %u list reads before, %zu host reads outstanding", STOP_NAMES[kind], round, before,
+       env.host.reads_outstanding());
+
+  if (kind == STOP_ABRUPT) {
+    // No read may follow an abrupt shutdown either, and the reset after it
+    // must still complete
+    uint64_t t0 = env.now;
+    for (;;) {
+      uint32_t csts = co_await env.bar.read(R_CSTS);
+      if (((csts >> 2) & 3) == 2) break;
+      if (env.now - t0 > 100000) {
+        fail("abrupt shutdown not complete after 100,000 cycles");
+        co_return;
+      }
+      co_await cycles(50);
+    }
+    co_await cycles(500);
+    uint32_t cc = co_await env.bar.read(R_CC);
+    env.bar.post(R_CC, cc & ~1u);
+  }
+  if (!co_await reset_quiet(env, STOP_NAMES[kind])) co_return;
+  co_await reset_done(env, kind == STOP_FLR);
+  env.host.on_ar = scoreboard_ar;
+  env.host.allow_reads();
+  env.fw_auto_ack_reset = true;
+  env.host.lat_min = 200;
+  env.host.lat_max = 1000;
+
+  // The controller comes back and runs a command
+  if (!co_await bringup(env, 1, 64)) co_return;
+  {
+    auto c = env.submit(1, env.make_rw(false, 1, 64, 15));
+    co_await env.wait_done(c);
+  }
+  co_await env.disable();
+}
+
+static Task<> list_walk_case(Env& env, StopKind kind) {
+  for (unsigned round = 0; round < 3 && !log().failed; round++) co_await list_walk_round(env, kind, round);
+  if (log().failed) co_return;
+  if (!co_await bringup(env, 1, 64)) co_return;
+  Traffic t;
+  t.count = 20;
+  auto tr = start_traffic(env, t);
+  co_await until([tr = tr.get()] { return tr->done == tr->count; });
+  co_await env.drain();
+}
+
+TB_TEST(reset_list_walk_cc) { co_await list_walk_case(env, STOP_CC); }
+TB_TEST(reset_list_walk_flr) { co_await list_walk_case(env, STOP_FLR); }
+TB_TEST(reset_list_walk_abrupt) { co_await list_walk_case(env, STOP_ABRUPT); }
+
+// What the back end saw of the command being aborted
+struct AbortWatch {
+  int tag = -1;
+  uint64_t lba_end = 0;
+  unsigned descs = 0, answered = 0, answered_at_cqe = 0, descs_at_cqe = 0, late_descs = 0;
+  uint64_t cancel_one = 0, cancel_all = 0, other_cancel = 0, cqe = 0;
+};
+
+// Abort of a 2 MiB command whose dispatched chunks the back end holds long
+static Task<> abort_cancel_round(Env& env, bool write, uint64_t lba) {
+  auto w = std::make_shared<AbortWatch>();
+  AbortWatch* wp = w.get();
+  w->lba_end = lba + 4096;
+  auto mine = [wp, lba](const BeDesc& d) { return d.ns == 0 && d.lba >= lba && d.lba < wp->lba_end; };
+  env.be.lat_min = env.be.lat_max = 60000;
+  auto scoreboard_desc = env.be.on_desc;
+  auto scoreboard_rsp = env.be.on_rsp;
+  env.be.on_desc = [scoreboard_desc, wp, mine](const BeDesc& d) {
+    scoreboard_desc(d);
+    if (!mine(d)) return;
+    wp->tag = d.tag;
+    wp->descs++;
+    if (wp->cancel_one || wp->cancel_all) wp->late_descs++;
+  };
+  env.be.on_rsp = [scoreboard_rsp, wp, mine](const BeDesc& d, unsigned status) {
+    scoreboard_rsp(d, status);
+    if (mine(d)) wp->answered++;
+  };
+  env.be.on_cancel = [&env, wp](bool all, unsigned tag) {
+    if (all)
+      wp->cancel_all = env.now;
+    else if ((int)tag == wp->tag && !wp->cancel_one)
+      wp->cancel_one = env.now;
+    else
+      wp->other_cancel = env.now;
+  };
+
+  auto target = env.submit(1, env.make_rw(write, 1, lba, 4095));
+  target->on_done = [&env, wp](Cmd&) {
+    wp->cqe = env.now;
+    wp->answered_at_cqe = wp->answered;
+    wp->descs_at_cqe = wp->descs;
+  };
+  // Every chunk the command can dispatch is at the back end once the count
+  // stops growing
+  unsigned seen = 0;
+  for (;;) {
+    co_await cycles(4000);
+    if (w->descs == seen && seen > 0) break;
+    seen = w->descs;
+  }
+  note("%s: %u chunks at the back end with tag %d", write ? "write" : "read", w->descs, w->tag);
+
+  auto a = env.new_cmd(0x08);
+  a->dw[10] = target->sqid | (uint32_t)target->cid << 16;
+  a->check_dw0 = true;
+  a->exp_dw0 = 0;
+  target->exp_status = ST_ABORT_REQ;
+  target->expect.clear();
+  env.submit(0, a);
+  co_await env.wait_done(target);
+  co_await env.wait_done(a);
+
+  const char* what = write ? "2 MiB write" : "2 MiB read";
+  TB_CHECK(w->cancel_one != 0, "%s: no cancel-one for tag %d on be_cancel_o", what, w->tag);
+  TB_CHECK(!w->cancel_all && !w->other_cancel, "%s: a cancel other than cancel-one of tag %d", what, w->tag);
+  TB_CHECK(!w->cancel_one || w->cancel_one < w->cqe, "%s: CQE @%llu before the cancel-one @%llu", what,
+           (unsigned long long)w->cqe, (unsigned long long)w->cancel_one);
+  TB_CHECK(w->answered_at_cqe == w->descs_at_cqe, "%s: CQE with %u of %u descriptors answered", what,
+           w->answered_at_cqe, w->descs_at_cqe);
+  TB_CHECK(w->late_descs == 0, "%s: %u descriptors of tag %d after the cancel", what, w->late_descs, w->tag);
+  std::printf("FIGURE abort_cancel_one %s chunks=%u cancel_to_cqe=%lld cycles\n", write ? "write" : "read", w->descs,
+              w->cancel_one ? (long long)(w->cqe - w->cancel_one) : -1ll);
+
+  // Let any answer still held come back before the next round
+  env.be.lat_min = 20;
+  env.be.lat_max = 300;
+  env.be.on_desc = scoreboard_desc;
+  env.be.on_rsp = scoreboard_rsp;
+  env.be.on_cancel = nullptr;
+}
+
+TB_TEST(abort_cancel_one) {
+  if (!co_await bringup(env, 1, 64)) co_return;
+  co_await abort_cancel_round(env, false, 0);
+  if (log().failed) co_return;
+  co_await abort_cancel_round(env, true, 8192);
+  if (log().failed) co_return;
+  {
+    auto c = env.submit(1, env.make_rw(false, 1, 65536, 7));
+    co_await env.wait_done(c);
+  }
+  co_await env.drain(200000);
+}
+
+// Two one-entry fetches of one SQ: the older SQE read is held while the newer
+// one returns, and the newer command is a Flush answered in one cycle. Its
+// CQE must still report an SQHD past its own entry, so it has to wait for the
+// older entry, and the release of the older read sweeps across the cycles
+// in which the Flush could otherwise complete.
+TB_TEST(sqhd_own_entry) {
+  const unsigned size = 8;
+  co_await env.fw_init();
+  if (!co_await env.enable()) co_return;
+  co_await env.setup_msix(1);
+  if (!co_await env.create_pair(1, size)) co_return;
+  env.host.lat_min = env.host.lat_max = 200;
+  env.be.lat_min = env.be.lat_max = 1;
+  HostSq& s = env.sq[1];
+
+  uint64_t held = 0, newer_addr = 0, newer_back = 0;
+  unsigned ids[2] = {0, 0};
+  env.host.hold_read = [&held](uint64_t a) { return a == held; };
+  auto scoreboard_ar = env.host.on_ar;
+  auto scoreboard_rdone = env.host.on_rdone;
+  env.host.on_ar = [scoreboard_ar, &held, &newer_addr, &ids](const HostRead& r) {
+    if (r.addr == held) ids[0] = r.id;
+    if (r.addr == newer_addr) ids[1] = r.id;
+    scoreboard_ar(r);
+  };
+  env.host.on_rdone = [scoreboard_rdone, &env, &newer_addr, &newer_back](const HostRead& r) {
+    if (r.addr == newer_addr) newer_back = env.now;
+    scoreboard_rdone(r);
+  };
+
+  unsigned out_of_order = 0, bad = 0;
+  const unsigned delays[] = {0, 1, 2, 3, 4, 5, 6, 8, 10, 12, 16, 20, 30, 50, 100, 400};
+  for (unsigned d : delays) {
+    co_await cycles(200);
+    unsigned older_idx = s.tail, newer_idx = (s.tail + 1) % size;
+    held = s.base + 64ull * older_idx;
+    newer_addr = s.base + 64ull * newer_idx;
+    newer_back = 0;
+    uint64_t ar0 = s.last_sqe_ar;
+    auto older = env.submit(1, env.make_flush(1));
+    co_await until([&s, ar0] { return s.last_sqe_ar != ar0; });
+    auto newer = env.submit(1, env.make_flush(1));
+    uint64_t t0 = env.now;
+    co_await until([&newer_back, &env, t0] { return newer_back != 0 || env.now - t0 > 5000; });
+    if (!newer_back) {
+      fail("delay %u: the newer SQE read did not return", d);
+      co_return;
+    }
+    if (ids[0] != ids[1]) out_of_order++;
+    co_await cycles(d);
+    held = 0;
+    co_await env.wait_done(older);
+    co_await env.wait_done(newer);
+    for (auto [c, idx] : {std::make_pair(older, older_idx), std::make_pair(newer, newer_idx)}) {
+      unsigned passed = Env::dist(idx, c->sqhd, size);
+      if (passed == 0 || passed > Env::dist(idx, s.tail, size)) {
+        bad++;
+        fail("delay %u: CQE of SQ entry %u (CID %u) reports SQHD %u, not past its own entry", d, idx, c->cid,
+             c->sqhd);
+      }
+    }
+  }
+  std::printf("FIGURE sqhd_own_entry rounds=%zu newer_read_on_another_id=%u bad=%u\n", std::size(delays),
+              out_of_order, bad);
+  TB_CHECK(out_of_order > 0, "the two SQE reads always shared an ID, so the newer never returned first");
+  env.host.hold_read = nullptr;
+  env.host.on_ar = scoreboard_ar;
+  env.host.on_rdone = scoreboard_rdone;
+  co_await env.drain();
+}
+
+// A controller reset or FLR arrives while a normal shutdown is draining
+TB_TEST(reset_during_shutdown) {
+  for (bool flr : {false, true}) {
+    if (!co_await bringup(env, 2, 64)) co_return;
+    env.be.lat_min = 3000;
+    env.be.lat_max = 8000;
+    Traffic t;
+    t.queues = {1, 2};
+    t.depth = 16;
+    t.count = 100000;
+    t.max_blocks = 32;
+    auto tr = start_traffic(env, t);
+    co_await cycles(6000);
+    tr->stop = true;
+    any_status_all(env);
+    co_await write_cc(env, 1 | 6 << 16 | 4 << 20 | 1 << 14);
+    co_await cycles(urand(5, 400));
+    uint32_t state = (co_await env.apb.read(F_CTL_STATUS)) & 15;
+    size_t open = env.be.outstanding(), out = env.outstanding_count();
+    TB_CHECK(state == 4, "%s: CTL_STATUS state %u, not SHUT_DRAIN, when the reset came", flr ? "FLR" : "CC.EN",
+             state);
+    TB_CHECK(open > 0 && out > 0, "shutdown not draining: %zu descriptors open, %zu commands outstanding", open, out);
+    any_status_all(env);
+    uint64_t cancels = env.be.cancels;
+    env.fw_auto_ack_reset = false;
+    if (flr)
+      env.top->flr_req_i = 1;
+    else
+      co_await write_cc(env, 6 << 16 | 4 << 20 | 1 << 14);
+    if (!co_await reset_quiet(env, flr ? "FLR in shutdown" : "CC.EN in shutdown")) co_return;
+    env.fw_auto_ack_reset = true;
+    TB_CHECK(env.be.cancels > cancels, "no cancel-all for a reset during a normal shutdown");
+    co_await reset_done(env, flr);
+    uint32_t csts = co_await env.bar.read(R_CSTS);
+    uint32_t ctl = co_await env.apb.read(F_CTL_STATUS);
+    TB_CHECK(csts == 0, "CSTS reads %08x after a reset during shutdown", csts);
+    TB_CHECK((ctl & 15) == 0, "CTL_STATUS state %u after the reset", ctl & 15);
+    env.be.lat_min = 20;
+    env.be.lat_max = 300;
+    co_await until([&env] { return env.be.idle() && env.host.idle(); });
+    if (!co_await bringup(env, 2, 64)) co_return;
+    Traffic more;
+    more.queues = {1, 2};
+    more.count = 30;
+    auto m = start_traffic(env, more);
+    co_await until([m = m.get()] { return m->done == m->count; });
+    co_await env.drain();
+    if (!co_await env.disable()) co_return;
+  }
+}
+
+}  // namespace tb

@@ -3,22 +3,27 @@
 
 namespace tb {
 
-// A BAR0 write and an APB write, and the first Q_RUN cycle they must be taken in
+// A BAR0 write and an APB write, and the first Q_RUN cycle they meet
 struct FirstRun {
-  RegOpP bar, apb;
+  RegOpP bar, apb, wake;
+  bool at_edge = false;
   uint64_t run = 0;
 };
 
-// Presents the BAR0 write now, or only once qacceptn_o shows the next cycle
-// is the first in Q_RUN, so that AWVALID rises in exactly that cycle
+// Presents both accesses now, so that they wait through the exit, or only
+// once qacceptn_o shows that the next cycle is the first in Q_RUN, so that
+// AWVALID and PSEL rise in exactly that cycle
 static void present_at_exit(Env& env, FirstRun& f, uint32_t bar_addr, uint32_t bar_data, bool at_edge) {
-  f.apb = env.apb.push(true, F_COAL_TICK, 3000 + (uint32_t)urand(0, 999));
+  f.at_edge = at_edge;
+  uint32_t tick = 3000 + (uint32_t)urand(0, 999);
   if (!at_edge) {
+    f.apb = env.apb.push(true, F_COAL_TICK, tick);
     f.bar = env.bar.post(bar_addr, bar_data);
     return;
   }
-  env.after_edge = [&env, &f, bar_addr, bar_data] {
+  env.after_edge = [&env, &f, bar_addr, bar_data, tick] {
     if (f.bar || env.qc.state == QChan::RUN || !env.top->qacceptn_o) return;
+    f.apb = env.apb.push(true, F_COAL_TICK, tick);
     f.bar = env.bar.post(bar_addr, bar_data);
   };
 }
@@ -33,6 +38,8 @@ static Task<bool> taken_in_first_run(Env& env, FirstRun& f, const char* what) {
   }
   f.run = env.qc.run_again;
   co_await until([&f, &env, t0] { return (f.bar && f.bar->done && f.apb->done) || env.now - t0 > 4000; });
+  TB_CHECK(!f.wake || f.wake->accepted == f.run, "%s: BAR0 read taken @%llu, first Q_RUN cycle @%llu", what,
+           (unsigned long long)(f.wake ? f.wake->accepted : 0), (unsigned long long)f.run);
   if (!f.bar) {
     fail("%s: Q_RUN began @%llu, before the BAR0 write could rise with it", what, (unsigned long long)f.run);
     co_return false;
@@ -43,7 +50,10 @@ static Task<bool> taken_in_first_run(Env& env, FirstRun& f, const char* what) {
   }
   TB_CHECK(f.bar->accepted == f.run, "%s: BAR0 write taken @%llu, first Q_RUN cycle @%llu", what,
            (unsigned long long)f.bar->accepted, (unsigned long long)f.run);
-  TB_CHECK(f.apb->finished == f.run && !f.apb->err, "%s: APB access ended @%llu, first Q_RUN cycle @%llu", what,
+  // An APB setup phase in the first Q_RUN cycle ends in the next, and an
+  // access phase waiting through the exit ends in that cycle
+  uint64_t apb_end = f.run + (f.at_edge ? 1 : 0);
+  TB_CHECK(f.apb->finished == apb_end && !f.apb->err, "%s: APB access ended @%llu, first Q_RUN cycle @%llu", what,
            (unsigned long long)f.apb->finished, (unsigned long long)f.run);
   uint32_t tick = co_await env.apb.read(F_COAL_TICK);
   TB_CHECK(tick == f.apb->data, "%s: COAL_TICK reads %u after writing %u", what, tick, f.apb->data);
@@ -74,8 +84,7 @@ TB_TEST(qchan_reset_exit) {
     env.hard_reset(urand(2, 8));
     FirstRun f;
     if (held) {
-      if (!at_edge) f.apb = env.apb.push(true, F_COAL_TICK, 3000 + (uint32_t)urand(0, 999));
-      if (!at_edge) f.bar = env.bar.post(0x1000, 1);
+      if (!at_edge) present_at_exit(env, f, 0x1000, 1, false);
       co_await cycles(urand(50, 300));
       TB_CHECK(env.qc.state == QChan::HELD, "%s: Q-channel left the stopped state with qreqn_i low", what);
       TB_CHECK(!f.bar || !f.bar->accepted, "%s: BAR0 write taken in Q_STOPPED", what);
@@ -121,13 +130,10 @@ TB_TEST(qchan_exit_first_cycle) {
     auto c = env.submit(1, env.make_rw(false, 1, 4096 + 16 * round, 7), false);
     FirstRun f;
     HostSq& s = env.sq[1];
-    if (at_edge) {
-      // Only the APB access wakes the instance, and the doorbell rises with
-      // the first Q_RUN cycle
-      present_at_exit(env, f, 0x1008, s.tail, true);
-    } else {
-      present_at_exit(env, f, 0x1008, s.tail, false);
-    }
+    // With both accesses held back for the first Q_RUN cycle, a BAR0 read
+    // wakes the instance
+    if (at_edge) f.wake = env.bar.push(false, R_VS, 0);
+    present_at_exit(env, f, 0x1008, s.tail, at_edge);
     uint64_t ar0 = s.last_sqe_ar;
     if (!co_await taken_in_first_run(env, f, at_edge ? "doorbell raised in the first Q_RUN cycle"
                                                      : "doorbell waiting through the exit"))

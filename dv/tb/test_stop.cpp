@@ -237,11 +237,14 @@ TB_TEST(abort_cancel_one) {
   co_await env.drain(200000);
 }
 
-// Two one-entry fetches of one SQ: the older SQE read is held while the newer
-// one returns, and the newer command is a Flush answered in one cycle. Its
-// CQE must still report an SQHD past its own entry, so it has to wait for the
-// older entry, and the release of the older read sweeps across the cycles
-// in which the Flush could otherwise complete.
+// Two one-entry fetches of one SQ: the older SQE read (a one-block Read) is
+// held while the newer one (a Flush answered in one cycle) returns on
+// another ID. The older read is then let go 0 to 400 cycles later. When it
+// is back before the Flush's back-end answer, the Flush's CQE must report an
+// SQHD past its own entry, and the tightest of these rounds is the closest
+// case the Ordering rule allows. When it is back only after the Flush's CQE,
+// the rule lets that SQHD lag and the Read's CQE must then cover both
+// entries. Rounds in between may go either way.
 TB_TEST(sqhd_own_entry) {
   const unsigned size = 8;
   co_await env.fw_init();
@@ -252,31 +255,41 @@ TB_TEST(sqhd_own_entry) {
   env.be.lat_min = env.be.lat_max = 1;
   HostSq& s = env.sq[1];
 
-  uint64_t held = 0, newer_addr = 0, newer_back = 0;
+  uint64_t held = 0, older_addr = 0, newer_addr = 0, older_back = 0, newer_back = 0, flush_rsp = 0;
   unsigned ids[2] = {0, 0};
   env.host.hold_read = [&held](uint64_t a) { return a == held; };
   auto scoreboard_ar = env.host.on_ar;
   auto scoreboard_rdone = env.host.on_rdone;
-  env.host.on_ar = [scoreboard_ar, &held, &newer_addr, &ids](const HostRead& r) {
-    if (r.addr == held) ids[0] = r.id;
+  auto scoreboard_rsp = env.be.on_rsp;
+  env.host.on_ar = [scoreboard_ar, &older_addr, &newer_addr, &ids](const HostRead& r) {
+    if (r.addr == older_addr) ids[0] = r.id;
     if (r.addr == newer_addr) ids[1] = r.id;
     scoreboard_ar(r);
   };
-  env.host.on_rdone = [scoreboard_rdone, &env, &newer_addr, &newer_back](const HostRead& r) {
+  env.host.on_rdone = [scoreboard_rdone, &env, &older_addr, &newer_addr, &older_back,
+                       &newer_back](const HostRead& r) {
+    if (r.addr == older_addr) older_back = env.now;
     if (r.addr == newer_addr) newer_back = env.now;
     scoreboard_rdone(r);
   };
+  env.be.on_rsp = [scoreboard_rsp, &env, &flush_rsp](const BeDesc& d, unsigned status) {
+    if (d.op == BE_FLUSH) flush_rsp = env.now;
+    scoreboard_rsp(d, status);
+  };
 
-  unsigned out_of_order = 0, bad = 0;
-  const unsigned delays[] = {0, 1, 2, 3, 4, 5, 6, 8, 10, 12, 16, 20, 30, 50, 100, 400};
+  std::vector<unsigned> delays;
+  for (unsigned d = 0; d <= 30; d++) delays.push_back(d);
+  for (unsigned d : {40u, 60u, 100u, 400u}) delays.push_back(d);
+  unsigned out_of_order = 0, strict = 0, closest = 0, lagged = 0, either = 0;
+  uint64_t closest_gap = UINT64_MAX;
   for (unsigned d : delays) {
     co_await cycles(200);
     unsigned older_idx = s.tail, newer_idx = (s.tail + 1) % size;
-    held = s.base + 64ull * older_idx;
+    older_addr = held = s.base + 64ull * older_idx;
     newer_addr = s.base + 64ull * newer_idx;
-    newer_back = 0;
+    older_back = newer_back = flush_rsp = 0;
     uint64_t ar0 = s.last_sqe_ar;
-    auto older = env.submit(1, env.make_flush(1));
+    auto older = env.submit(1, env.make_rw(false, 1, 8 * d, 0));
     co_await until([&s, ar0] { return s.last_sqe_ar != ar0; });
     auto newer = env.submit(1, env.make_flush(1));
     uint64_t t0 = env.now;
@@ -290,21 +303,39 @@ TB_TEST(sqhd_own_entry) {
     held = 0;
     co_await env.wait_done(older);
     co_await env.wait_done(newer);
-    for (auto [c, idx] : {std::make_pair(older, older_idx), std::make_pair(newer, newer_idx)}) {
-      unsigned passed = Env::dist(idx, c->sqhd, size);
-      if (passed == 0 || passed > Env::dist(idx, s.tail, size)) {
-        bad++;
-        fail("delay %u: CQE of SQ entry %u (CID %u) reports SQHD %u, not past its own entry", d, idx, c->cid,
-             c->sqhd);
-      }
+
+    unsigned newer_pass = Env::dist(newer_idx, newer->sqhd, size);
+    unsigned older_pass = Env::dist(older_idx, older->sqhd, size);
+    bool newer_ok = newer_pass >= 1 && newer_pass <= Env::dist(newer_idx, s.tail, size);
+    TB_CHECK(older_pass >= 1 && older_pass <= Env::dist(older_idx, s.tail, size),
+             "delay %u: CQE of SQ entry %u reports SQHD %u, not past its own entry", d, older_idx, older->sqhd);
+    if (older_back < flush_rsp) {
+      strict++;
+      if (flush_rsp - older_back < closest_gap) closest_gap = flush_rsp - older_back;
+      if (flush_rsp - older_back <= 4) closest++;
+      TB_CHECK(newer_ok,
+               "delay %u: Flush at SQ entry %u reports SQHD %u, though the older entry was back @%llu, before its "
+               "back-end answer @%llu",
+               d, newer_idx, newer->sqhd, (unsigned long long)older_back, (unsigned long long)flush_rsp);
+    } else if (older_back > newer->completed) {
+      lagged += !newer_ok;
+    } else {
+      either++;
     }
+    // A lagging SQHD is made up by the next CQE of the SQ
+    if (!newer_ok)
+      TB_CHECK(older_pass >= 2, "delay %u: the Read's CQE (SQHD %u) does not cover the Flush at entry %u", d,
+               older->sqhd, newer_idx);
   }
-  std::printf("FIGURE sqhd_own_entry rounds=%zu newer_read_on_another_id=%u bad=%u\n", std::size(delays),
-              out_of_order, bad);
+  std::printf("FIGURE sqhd_own_entry rounds=%zu another_id=%u strict=%u closest=%u (gap %llu cycles) lagged=%u "
+              "either=%u\n",
+              delays.size(), out_of_order, strict, closest, (unsigned long long)closest_gap, lagged, either);
   TB_CHECK(out_of_order > 0, "the two SQE reads always shared an ID, so the newer never returned first");
+  TB_CHECK(closest > 0, "no round had the older entry back within 4 cycles before the Flush's back-end answer");
   env.host.hold_read = nullptr;
   env.host.on_ar = scoreboard_ar;
   env.host.on_rdone = scoreboard_rdone;
+  env.be.on_rsp = scoreboard_rsp;
   co_await env.drain();
 }
 

@@ -68,9 +68,9 @@ TB_TEST(qchan_reset_exit) {
   for (unsigned round = 0; round < 6; round++) {
     bool held = round >= 2 && round < 4;
     bool at_edge = round & 1;
-    const char* what = held ? (at_edge ? "qreqn_i low at reset, AWVALID in the first Q_RUN cycle"
+    const char* what = held ? (at_edge ? "qreqn_i low at reset, accesses raised in the first Q_RUN cycle"
                                        : "qreqn_i low at reset, accesses waiting")
-                            : (at_edge ? "qreqn_i high at reset, AWVALID in the first Q_RUN cycle"
+                            : (at_edge ? "qreqn_i high at reset, accesses raised in the first Q_RUN cycle"
                                        : "qreqn_i high at reset, accesses waiting");
     if (round >= 4) {
       if (!co_await bringup(env, 1, 64)) co_return;
@@ -97,8 +97,11 @@ TB_TEST(qchan_reset_exit) {
     }
     uint64_t released = env.now;
     if (!co_await taken_in_first_run(env, f, what)) co_return;
-    if (held)
+    if (held) {
       std::printf("FIGURE %s: Q_RUN %llu cycles after qreqn_i rose\n", what, (unsigned long long)(f.run - released));
+      TB_CHECK(f.run - released == 4, "%s: Q_RUN %llu cycles after qreqn_i rose, not 4", what,
+               (unsigned long long)(f.run - released));
+    }
     uint32_t evt = co_await env.apb.read(F_EVT_STATUS);
     TB_CHECK(!(evt & 1), "%s: doorbell while the controller is off raised event 0", what);
   }

@@ -69,7 +69,6 @@ class HostAxi {
   // Reads stop at a reset. An AR whose ARVALID first rose in or after
   // stop_from fails the test, also one taken before the stop was armed.
   uint64_t stop_from = UINT64_MAX;
-  uint64_t late_reads = 0;
 
   // Figures
   uint64_t r_beats = 0, r_payload_beats = 0, w_beats = 0, w_payload_beats = 0;
@@ -242,7 +241,6 @@ class HostAxi {
  private:
   void late_read(uint64_t raised, uint64_t addr) {
     if (raised < stop_from) return;
-    late_reads++;
     fail("host AR %llx raised @%llu, after reads stopped @%llu", (unsigned long long)addr, (unsigned long long)raised,
          (unsigned long long)stop_from);
   }

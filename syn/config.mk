@@ -47,3 +47,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# Hold is repaired once, after clock tree synthesis, and routing adds a few
+# picoseconds to short paths, so we repair with a margin
+export HOLD_SLACK_MARGIN ?= 20

@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import os
 import re
+import shutil
 import subprocess
 import sys
 import time
@@ -44,6 +45,8 @@ def run_task(name, build):
     workdir = os.path.join(build, name)
     start = time.time()
     log = os.path.join(build, name + ".log")
+    # A status file left by an earlier run must not count for this one
+    shutil.rmtree(workdir, ignore_errors=True)
     with open(log, "w") as out:
         subprocess.run(["sby", "-f", name + ".sby", "-d", workdir], cwd=TASKS,
                        stdout=out, stderr=subprocess.STDOUT)
@@ -76,6 +79,7 @@ def main():
     ap.add_argument("-j", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     args = ap.parse_args()
 
+    args.build = os.path.abspath(args.build)
     os.makedirs(args.build, exist_ok=True)
     tasks = [t for t in read_tasks(os.path.join(HERE, "tasks.txt"))
              if re.search(args.only, t[0])]

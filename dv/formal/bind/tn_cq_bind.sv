@@ -23,10 +23,5 @@ bind tn_cq tn_cpl_once_chk #(
     .tag_free_i      (tag_free_o),
     .irq_valid_i     (irq_valid_o),
     .irq_ready_i     (irq_ready_i),
-    .irq_i           (irq_o),
-    // Tag states feed only the proof environment
-    /* verilator lint_off PINCONNECTEMPTY */
-    .tag_busy_o      (),
-    .tag_info_o      ()
-    /* verilator lint_on PINCONNECTEMPTY */
+    .irq_i           (irq_o)
 );

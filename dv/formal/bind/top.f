@@ -1,4 +1,8 @@
 -F qtab.f
 -F hif.f
--F sqf.f
 -F cq.f
+-F cmd.f
+-F irq.f
+../checkers/tn_tag_life_chk.sv
+../checkers/tn_cq_slot_chk.sv
+tn_top_bind.sv

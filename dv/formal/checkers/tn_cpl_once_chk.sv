@@ -41,11 +41,7 @@ module tn_cpl_once_chk
 
     input logic irq_valid_i,
     input logic irq_ready_i,
-    input vec_t irq_i,
-
-    // Tag states, for the proof environment
-    output logic [NUM_TAGS-1:0] tag_busy_o,
-    output logic [NUM_TAGS-1:0] tag_info_o
+    input vec_t irq_i
 );
 
   localparam int unsigned TIDX_W = $clog2(NUM_TAGS);
@@ -102,11 +98,6 @@ module tn_cpl_once_chk
   assign hwrb_fire = hwrb_valid_i && hwrb_ready_i;
   assign free_fire = tag_free_valid_i && tag_free_ready_i;
   assign irq_fire  = irq_valid_i && irq_ready_i;
-
-  for (genvar t = 0; t < NUM_TAGS; t++) begin : g_tag_out
-    assign tag_busy_o[t] = tag_q[t].state != TAG_FREE;
-    assign tag_info_o[t] = tag_q[t].state == TAG_INFO;
-  end
 
   // Post kept for the CQE request's address
   logic [NUM_TAGS-1:0] post_hit;

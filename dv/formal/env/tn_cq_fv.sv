@@ -8,6 +8,8 @@ module tn_cq_fv
     input logic clr_i,
     input logic cpl_en_i,
 
+    input logic      sqe_valid_i,
+    input sqe_msg_t  sqe_i,
     input logic      cpl_valid_i,
     input cpl_req_t  cpl_i,
     input logic      cinfo_valid_i,
@@ -180,8 +182,31 @@ module tn_cq_fv
       .irq_o           (irq_vec)
   );
 
-  logic [NUM_TAGS-1:0] tag_busy;
-  logic [NUM_TAGS-1:0] tag_info;
+  logic [NUM_TAGS-1:0] tag_out, tag_done;
+
+  // Tag channels, with the tag_free rule ours and the others assumed
+  tn_tag_life_chk #(
+      .SQF_OWN(1'b0),
+      .CMD_OWN(1'b0),
+      .CQ_OWN (1'b1)
+  ) u_life (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clr_i           (clr_i),
+      .sqe_valid_i     (sqe_valid_i),
+      .sqe_ready_i     (1'b1),
+      .sqe_i           (sqe_i),
+      .cinfo_valid_i   (cinfo_valid_i),
+      .cinfo_i         (cinfo_i),
+      .cpl_valid_i     (cpl_valid_i),
+      .cpl_ready_i     (cpl_ready),
+      .cpl_i           (cpl_i),
+      .tag_free_valid_i(tag_free_valid),
+      .tag_free_ready_i(tag_free_ready_i),
+      .tag_free_i      (tag_free),
+      .tag_out_o       (tag_out),
+      .tag_done_o      (tag_done)
+  );
 
   tn_cpl_once_chk u_chk (
       .clk_i           (clk_i),
@@ -205,9 +230,7 @@ module tn_cq_fv
       .tag_free_i      (tag_free),
       .irq_valid_i     (irq_valid),
       .irq_ready_i     (irq_ready_i),
-      .irq_i           (irq_vec),
-      .tag_busy_o      (tag_busy),
-      .tag_info_o      (tag_info)
+      .irq_i           (irq_vec)
   );
 
   tn_fv_hold #($bits(
@@ -230,38 +253,28 @@ module tn_cq_fv
   );
 
   // tn_hif takes beats only for a request it has already taken
-  logic [4:0] beats_owed_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      beats_owed_q <= '0;
-    end else if (clr_i) begin
-      beats_owed_q <= '0;
-    end else begin
-      beats_owed_q <= beats_owed_q + ((hwr_valid && hwr_ready_i) ? 5'(hwr.len) + 5'd1 : 5'd0)
-          - 5'(hwrb_valid && hwrb_ready_i);
-    end
-  end
+  tn_fv_hwr_sink u_sink (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clr_i       (clr_i),
+      .hwr_valid_i (hwr_valid),
+      .hwr_ready_i (hwr_ready_i),
+      .hwr_i       (hwr),
+      .hwrb_valid_i(hwrb_valid),
+      .hwrb_ready_i(hwrb_ready_i)
+  );
 
   // Reset in the first cycle only
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
+  tn_fv_reset u_reset (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
 
   always_comb begin
-    assume (rst_ni == started_q);
     if (rst_ni) begin
-      // Tags: info for a free tag, CIDs kept unique by tying them to the tag
-      assume (!cinfo_valid_i || (32'(cinfo_i.tag) < NUM_TAGS && !tag_busy[cinfo_i.tag[$clog2(
-          NUM_TAGS
-      )-1:0]] && 32'(cinfo_i.info.sqid) < NUM_Q && 32'(cinfo_i.info.cqid) < NUM_Q &&
-          cinfo_i.info.cid == cid_t'(cinfo_i.tag)));
-      assume (!cpl_valid_i || (32'(cpl_i.tag) < NUM_TAGS && tag_info[cpl_i.tag[$clog2(
-          NUM_TAGS
-      )-1:0]]));
-      assume (!(cinfo_valid_i && cpl_valid_i && cinfo_i.tag == cpl_i.tag));
+      // CIDs kept unique among commands in flight by tying them to the tag
+      assume (!cinfo_valid_i || (32'(cinfo_i.info.sqid) < NUM_Q && 32'(cinfo_i.info.cqid) < NUM_Q
+          && cinfo_i.info.cid == cid_t'(cinfo_i.tag)));
 
       // Queue table answers in order, one cycle or more after the request
       assume (!cqp_ready_i || post_cnt_q < OPEN_W'(OPEN_MAX));
@@ -271,12 +284,10 @@ module tn_cq_fv
       assume (!sqh_rsp_valid_i || sqh_cnt_q != '0);
       assume (!drain_valid_i || (32'(drain_qid_i) < NUM_Q
           && (drain_held_q || waiting_q[QIDX_W'(drain_qid_i)])));
-      assume (!clr_i || (!cpl_valid_i && !cinfo_valid_i && !drain_valid_i));
+      assume (!clr_i || (!cpl_valid_i && !cinfo_valid_i && !sqe_valid_i && !drain_valid_i));
       for (int unsigned q = 0; q < NUM_Q; q++) begin
         assume (32'(cq_vector_i[q]) < NUM_VEC);
       end
-      assume (!hwrb_ready_i || beats_owed_q != '0);
-      assume (!hwr_ready_i || beats_owed_q < 5'd8);
     end
   end
 

@@ -226,15 +226,14 @@ module tn_hif_fv
     end
   end
 
-  // Reset in the first cycle only, clear only when every writer is quiet
-  logic started_q = 1'b0;
+  // Reset in the first cycle only
+  tn_fv_reset u_reset (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
 
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
+  // Clear only when every writer is quiet
   always_comb begin
-    assume (rst_ni == started_q);
     assume (!clr_i || (pend_q == '0 && wr_valid_i == '0 && wrb_valid_i == '0));
   end
 

@@ -268,14 +268,12 @@ module tn_qtab_fv
   );
 
   // Reset in the first cycle only
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
+  tn_fv_reset u_reset (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
 
   always_comb begin
-    assume (rst_ni == started_q);
     assume (rst_ni || !adm_load_i);
     assume (rb_req_i.strb == 4'hf);
 `ifdef TN_FV_ADMIN_CQ

@@ -25,6 +25,8 @@ module tn_sqf_fv
     input hresp_e hrdb_resp_i,
 
     input logic sqe_ready_i,
+    input logic     cpl_valid_i,
+    input cpl_req_t cpl_i,
     input logic tag_free_valid_i,
     input tag_t tag_free_i
 );
@@ -144,9 +146,14 @@ module tn_sqf_fv
       .evt_sqe_rd_err_o (evt_sqe_rd_err)
   );
 
-  logic [NUM_TAGS-1:0] tag_out;
+  // Tag channels, with the sqe and cinfo rules ours and the others assumed
+  logic [NUM_TAGS-1:0] tag_out, tag_done;
 
-  tn_tag_own_chk u_chk (
+  tn_tag_life_chk #(
+      .SQF_OWN(1'b1),
+      .CMD_OWN(1'b0),
+      .CQ_OWN (1'b0)
+  ) u_life (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .clr_i           (clr_i),
@@ -155,10 +162,14 @@ module tn_sqf_fv
       .sqe_i           (sqe),
       .cinfo_valid_i   (cinfo_valid),
       .cinfo_i         (cinfo),
+      .cpl_valid_i     (cpl_valid_i),
+      .cpl_ready_i     (1'b1),
+      .cpl_i           (cpl_i),
       .tag_free_valid_i(tag_free_valid_i),
       .tag_free_ready_i(tag_free_ready),
       .tag_free_i      (tag_free_i),
-      .tag_out_o       (tag_out)
+      .tag_out_o       (tag_out),
+      .tag_done_o      (tag_done)
   );
 
   tn_fv_hold #($bits(
@@ -181,14 +192,12 @@ module tn_sqf_fv
   );
 
   // Reset in the first cycle only
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
+  tn_fv_reset u_reset (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
 
   always_comb begin
-    assume (rst_ni == started_q);
     if (rst_ni) begin
       assume (!grant_valid_i || (32'(grant_i.qid) < NUM_Q && grant_i.count != '0
           && grant_i.count <= 4'(MAX_FETCH)));
@@ -196,10 +205,8 @@ module tn_sqf_fv
       assume (!rsv_rsp_valid_i || (rsv_cnt_q != '0 && rsv_count_i <= rsv_open_q[0].max_count));
       assume (!hrd_ready_i || rd_cnt_q < OPEN_W'(OPEN_MAX));
       assume (!hrdb_valid_i || rd_cnt_q != '0);
-      assume (!tag_free_valid_i || (32'(tag_free_i) < NUM_TAGS && tag_out[tag_free_i[$clog2(
-          NUM_TAGS
-      )-1:0]]));
-      assume (!clr_i || (!grant_valid_i && !tag_free_valid_i && rsv_cnt_q == '0 && rd_cnt_q == '0));
+      assume (!clr_i || (!grant_valid_i && !tag_free_valid_i && !cpl_valid_i && rsv_cnt_q == '0
+          && rd_cnt_q == '0));
     end
   end
 

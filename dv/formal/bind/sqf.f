@@ -1,2 +1,0 @@
-../checkers/tn_tag_own_chk.sv
-tn_sqf_bind.sv

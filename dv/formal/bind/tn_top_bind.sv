@@ -1,0 +1,44 @@
+// Checkers on the channels between units
+bind tn_top tn_tag_life_chk u_tag_life_chk (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .clr_i           (ctl_clr),
+    .sqe_valid_i     (sqe_valid),
+    .sqe_ready_i     (sqe_ready),
+    .sqe_i           (sqe),
+    .cinfo_valid_i   (cinfo_valid),
+    .cinfo_i         (cinfo),
+    .cpl_valid_i     (cpl_valid),
+    .cpl_ready_i     (cpl_ready),
+    .cpl_i           (cpl),
+    .tag_free_valid_i(tag_free_valid),
+    .tag_free_ready_i(tag_free_ready),
+    .tag_free_i      (tag_free),
+    // Tag states feed only the proof environments
+    /* verilator lint_off PINCONNECTEMPTY */
+    .tag_out_o       (),
+    .tag_done_o      ()
+    /* verilator lint_on PINCONNECTEMPTY */
+);
+
+// Admin CQ slots against the host's head doorbells
+bind tn_top tn_cq_slot_chk u_cq_slot_chk (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_n),
+    .clr_i      (ctl_clr),
+    .adm_load_i (adm_load),
+    .aqa_i      (aqa),
+    .acq_i      (acq),
+    .db_valid_i (db_valid),
+    .db_ready_i (db_ready),
+    .db_i       (db),
+    .hwr_valid_i(cq_wr_valid),
+    .hwr_ready_i(cq_wr_ready),
+    .hwr_i      (cq_wr),
+    // Slot states feed only the proof environment
+    /* verilator lint_off PINCONNECTEMPTY */
+    .held_o     (),
+    .head_o     (),
+    .tracked_o  ()
+    /* verilator lint_on PINCONNECTEMPTY */
+);

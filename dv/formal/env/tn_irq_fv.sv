@@ -1,0 +1,126 @@
+// Proof harness for tn_irq: free CQE events, a free host and firmware on
+// the register bus, and a free host interface
+module tn_irq_fv
+  import tn_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic      msix_en_i,
+    input logic      msix_fmask_i,
+    input coal_cfg_t coal_cfg_i,
+
+    input logic irq_valid_i,
+    input vec_t irq_i,
+
+    input logic hwr_ready_i,
+    input logic hwrb_ready_i,
+
+    input logic    rb_valid_i,
+    input rb_req_t rb_req_i
+);
+
+  // Outputs of the unit
+  logic busy, idle, irq_ready;
+  logic hwr_valid, hwrb_valid;
+  hwr_req_t hwr;
+  hwr_beat_t hwrb;
+  logic rb_ready, rb_rsp_valid;
+  rb_rsp_t rb_rsp;
+
+  tn_fv_const #($bits(coal_cfg_t)) u_const_coal (
+      .clk_i  (clk_i),
+      .value_i(coal_cfg_i)
+  );
+
+  tn_irq u_irq (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clr_i         (1'b0),
+      .flr_clr_i     (1'b0),
+      .ret_i         (1'b0),
+      .busy_o        (busy),
+      .idle_o        (idle),
+      .msix_en_i     (msix_en_i),
+      .msix_fmask_i  (msix_fmask_i),
+      .coal_cfg_i    (coal_cfg_i),
+      .irq_valid_i   (irq_valid_i),
+      .irq_ready_o   (irq_ready),
+      .irq_i         (irq_i),
+      .hwr_valid_o   (hwr_valid),
+      .hwr_ready_i   (hwr_ready_i),
+      .hwr_o         (hwr),
+      .hwrb_valid_o  (hwrb_valid),
+      .hwrb_ready_i  (hwrb_ready_i),
+      .hwrb_o        (hwrb),
+      .rb_valid_i    (rb_valid_i),
+      .rb_ready_o    (rb_ready),
+      .rb_req_i      (rb_req_i),
+      .rb_rsp_valid_o(rb_rsp_valid),
+      .rb_rsp_o      (rb_rsp)
+  );
+
+  tn_msg_after_cqe_chk u_chk (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clr_i      (1'b0),
+      .irq_valid_i(irq_valid_i),
+      .irq_ready_i(irq_ready),
+      .hwr_valid_i(hwr_valid),
+      .hwr_ready_i(hwr_ready_i)
+  );
+
+  tn_fv_hold #($bits(vec_t)) u_hold_irq (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(irq_valid_i),
+      .ready_i(irq_ready),
+      .data_i (irq_i)
+  );
+  tn_fv_hold #($bits(rb_req_t)) u_hold_rb (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(rb_valid_i),
+      .ready_i(rb_ready),
+      .data_i (rb_req_i)
+  );
+
+  // tn_hif takes beats only for a request it has already taken
+  tn_fv_hwr_sink u_sink (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clr_i       (1'b0),
+      .hwr_valid_i (hwr_valid),
+      .hwr_ready_i (hwr_ready_i),
+      .hwr_i       (hwr),
+      .hwrb_valid_i(hwrb_valid),
+      .hwrb_ready_i(hwrb_ready_i)
+  );
+
+  // One register access at a time
+  logic rb_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rb_open_q <= 1'b0;
+    end else if (rb_valid_i && rb_ready) begin
+      rb_open_q <= 1'b1;
+    end else if (rb_rsp_valid) begin
+      rb_open_q <= 1'b0;
+    end
+  end
+
+  // Reset in the first cycle only
+  tn_fv_reset u_reset (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
+
+  always_comb begin
+    if (rst_ni) begin
+      assume (!irq_valid_i || 32'(irq_i) < NUM_VEC);
+      assume (!rb_valid_i || !rb_open_q);
+    end
+  end
+
+endmodule

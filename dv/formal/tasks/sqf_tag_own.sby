@@ -1,18 +1,0 @@
-[options]
-mode bmc
-depth 16
-timeout 900
-
-[engines]
-abc bmc3
-
-[script]
-read_slang -D FORMAL -D TN_SMALL -F rtl/lib/lib.f -F rtl/sqf/sqf.f formal/env/tn_fv_hold.sv formal/env/tn_fv_const.sv formal/checkers/tn_tag_own_chk.sv formal/env/tn_sqf_fv.sv --top tn_sqf_fv
-prep -top tn_sqf_fv
-async2sync
-memory_map
-opt -fast
-
-[files]
-rtl ../../../rtl
-formal ..

@@ -3,6 +3,7 @@
 -F cq.f
 -F cmd.f
 -F irq.f
+-F dma.f
 ../checkers/tn_tag_life_chk.sv
 ../checkers/tn_cq_slot_chk.sv
 tn_top_bind.sv

@@ -1,0 +1,2 @@
+../checkers/tn_c2h_done_chk.sv
+tn_dma_bind.sv

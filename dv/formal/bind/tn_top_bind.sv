@@ -13,12 +13,7 @@ bind tn_top tn_tag_life_chk u_tag_life_chk (
     .cpl_i           (cpl),
     .tag_free_valid_i(tag_free_valid),
     .tag_free_ready_i(tag_free_ready),
-    .tag_free_i      (tag_free),
-    // Tag states feed only the proof environments
-    /* verilator lint_off PINCONNECTEMPTY */
-    .tag_out_o       (),
-    .tag_done_o      ()
-    /* verilator lint_on PINCONNECTEMPTY */
+    .tag_free_i      (tag_free)
 );
 
 // Admin CQ slots against the host's head doorbells

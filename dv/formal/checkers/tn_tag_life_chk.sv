@@ -29,10 +29,7 @@ module tn_tag_life_chk
     /* verilator lint_on UNUSEDSIGNAL */
     input logic      tag_free_valid_i,
     input logic      tag_free_ready_i,
-    input tag_t      tag_free_i,
-
-    output logic [NUM_TAGS-1:0] tag_out_o,
-    output logic [NUM_TAGS-1:0] tag_done_o
+    input tag_t      tag_free_i
 );
 
   localparam int unsigned TIDX_W = $clog2(NUM_TAGS);
@@ -58,11 +55,6 @@ module tn_tag_life_chk
   assign cinfo_idx = TIDX_W'(cinfo_i.tag);
   assign cpl_idx = TIDX_W'(cpl_i.tag);
   assign free_idx = TIDX_W'(tag_free_i);
-
-  for (genvar t = 0; t < NUM_TAGS; t++) begin : g_state_out
-    assign tag_out_o[t]  = state_q[t] == TAG_OUT;
-    assign tag_done_o[t] = state_q[t] == TAG_DONE;
-  end
 
   // Rules, one per channel
   logic sqe_ok, cinfo_ok, cpl_ok, free_ok;
@@ -141,7 +133,12 @@ module tn_tag_life_chk
 
   logic admin_out;
 
-  assign admin_out = tag_out_o[ADMIN_TAGS-1:0] != '0;
+  always_comb begin
+    admin_out = 1'b0;
+    for (int unsigned t = 0; t < ADMIN_TAGS; t++) begin
+      admin_out |= state_q[t] == TAG_OUT;
+    end
+  end
 
 `ifdef FORMAL
   if (SQF_OWN) begin : g_sqf_assert

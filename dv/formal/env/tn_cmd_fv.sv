@@ -145,8 +145,6 @@ module tn_cmd_fv
   );
 
   // Tag channels, with the cpl rule ours and the others assumed
-  logic [NUM_TAGS-1:0] tag_out, tag_done;
-
   tn_tag_life_chk #(
       .SQF_OWN(1'b0),
       .CMD_OWN(1'b1),
@@ -165,9 +163,7 @@ module tn_cmd_fv
       .cpl_i           (cpl),
       .tag_free_valid_i(tag_free_valid_i),
       .tag_free_ready_i(1'b1),
-      .tag_free_i      (tag_free_i),
-      .tag_out_o       (tag_out),
-      .tag_done_o      (tag_done)
+      .tag_free_i      (tag_free_i)
   );
 
   // Host writes of a chunk before its command's completion request

@@ -182,8 +182,6 @@ module tn_cq_fv
       .irq_o           (irq_vec)
   );
 
-  logic [NUM_TAGS-1:0] tag_out, tag_done;
-
   // Tag channels, with the tag_free rule ours and the others assumed
   tn_tag_life_chk #(
       .SQF_OWN(1'b0),
@@ -203,9 +201,7 @@ module tn_cq_fv
       .cpl_i           (cpl_i),
       .tag_free_valid_i(tag_free_valid),
       .tag_free_ready_i(tag_free_ready_i),
-      .tag_free_i      (tag_free),
-      .tag_out_o       (tag_out),
-      .tag_done_o      (tag_done)
+      .tag_free_i      (tag_free)
   );
 
   tn_cpl_once_chk u_chk (

@@ -193,8 +193,6 @@ module tn_cqc_fv
   );
 
   // Tag channels into tn_cq keep the rules of tn_sqf and tn_cmd
-  logic [NUM_TAGS-1:0] tag_out, tag_done;
-
   tn_tag_life_chk #(
       .SQF_OWN(1'b0),
       .CMD_OWN(1'b0),
@@ -213,9 +211,7 @@ module tn_cqc_fv
       .cpl_i           (cpl_i),
       .tag_free_valid_i(tag_free_valid),
       .tag_free_ready_i(tag_free_ready_i),
-      .tag_free_i      (tag_free),
-      .tag_out_o       (tag_out),
-      .tag_done_o      (tag_done)
+      .tag_free_i      (tag_free)
   );
 
   tn_fv_hold #($bits(cpl_req_t)) u_hold_cpl (

@@ -147,8 +147,6 @@ module tn_sqf_fv
   );
 
   // Tag channels, with the sqe and cinfo rules ours and the others assumed
-  logic [NUM_TAGS-1:0] tag_out, tag_done;
-
   tn_tag_life_chk #(
       .SQF_OWN(1'b1),
       .CMD_OWN(1'b0),
@@ -167,9 +165,7 @@ module tn_sqf_fv
       .cpl_i           (cpl_i),
       .tag_free_valid_i(tag_free_valid_i),
       .tag_free_ready_i(tag_free_ready),
-      .tag_free_i      (tag_free_i),
-      .tag_out_o       (tag_out),
-      .tag_done_o      (tag_done)
+      .tag_free_i      (tag_free_i)
   );
 
   tn_fv_hold #($bits(

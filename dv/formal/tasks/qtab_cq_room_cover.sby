@@ -7,7 +7,7 @@ timeout 900
 smtbmc yices
 
 [script]
-read_slang -D FORMAL -D TN_SMALL -F rtl/lib/lib.f -F rtl/qtab/qtab.f formal/env/tn_fv_hold.sv formal/env/tn_fv_const.sv formal/env/tn_fv_reset.sv formal/checkers/tn_cq_room_chk.sv formal/env/tn_qtab_fv.sv --top tn_qtab_fv
+read_slang -Werror=unconnected-port -D FORMAL -D TN_SMALL -F rtl/lib/lib.f -F rtl/qtab/qtab.f formal/env/tn_fv_hold.sv formal/env/tn_fv_const.sv formal/env/tn_fv_reset.sv formal/checkers/tn_cq_room_chk.sv formal/env/tn_qtab_fv.sv --top tn_qtab_fv
 prep -top tn_qtab_fv
 async2sync
 memory_map

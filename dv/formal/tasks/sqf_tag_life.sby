@@ -7,7 +7,7 @@ timeout 900
 abc bmc3
 
 [script]
-read_slang -D FORMAL -D TN_SMALL -F rtl/lib/lib.f -F rtl/sqf/sqf.f formal/env/tn_fv_hold.sv formal/env/tn_fv_const.sv formal/env/tn_fv_reset.sv formal/checkers/tn_tag_life_chk.sv formal/env/tn_sqf_fv.sv --top tn_sqf_fv
+read_slang -Werror=unconnected-port -D FORMAL -D TN_SMALL -F rtl/lib/lib.f -F rtl/sqf/sqf.f formal/env/tn_fv_hold.sv formal/env/tn_fv_const.sv formal/env/tn_fv_reset.sv formal/checkers/tn_tag_life_chk.sv formal/env/tn_sqf_fv.sv --top tn_sqf_fv
 prep -top tn_sqf_fv
 async2sync
 memory_map

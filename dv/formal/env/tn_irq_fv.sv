@@ -70,6 +70,31 @@ module tn_irq_fv
       .hwr_ready_i(hwr_ready_i)
   );
 
+  // Induction strengthening: every message that tn_irq holds or will send,
+  // in the message stage and FIFO, as a pending bit or as an open coalescing
+  // timer, was earned by a CQE event of its own
+  localparam int unsigned HELD_W = 4;
+
+  logic [HELD_W-1:0] held;
+  logic expire_open;
+
+  always_comb begin
+    held = HELD_W'(u_irq.s1_valid_q) + HELD_W'(u_irq.msg_count);
+    for (int unsigned v = 0; v < NUM_VEC; v++) begin
+      held = held + HELD_W'(u_irq.pba_q[v]) + HELD_W'(u_irq.u_coal.count_q[v] != '0);
+    end
+  end
+
+  assign expire_open = !u_irq.u_coal.expire_q || u_irq.u_coal.count_q[u_irq.u_coal.expire_vec_q] != '0;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      CreditCoversHeld : assert (u_chk.credit_q >= 12'(held));
+      ExpireOnOpenTimer : assert (expire_open);
+      MsgFifoInRange : assert (32'(u_irq.msg_count) <= 4);
+    end
+  end
+
   tn_fv_hold #($bits(vec_t)) u_hold_irq (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

@@ -275,7 +275,6 @@ module tn_cq_fv
       // Queue table answers in order, one cycle or more after the request
       assume (!cqp_ready_i || post_cnt_q < OPEN_W'(OPEN_MAX));
       assume (!cqp_rsp_valid_i || post_cnt_q != '0);
-      assume (!cqp_rsp_valid_i || !cqp_ok_i || !waiting_q[QIDX_W'(post_cq)]);
       assume (!sqh_ready_i || sqh_cnt_q < OPEN_W'(OPEN_MAX));
       assume (!sqh_rsp_valid_i || sqh_cnt_q != '0);
       assume (!drain_valid_i || (32'(drain_qid_i) < NUM_Q

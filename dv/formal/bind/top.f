@@ -1,6 +1,10 @@
 -F qtab.f
 -F hif.f
--F sqf.f
 -F cq.f
+-F cmd.f
+-F irq.f
+-F dma.f
+../checkers/tn_tag_life_chk.sv
+../checkers/tn_cq_slot_chk.sv
 ../checkers/tn_sqhd_chk.sv
 tn_top_bind.sv

@@ -38,6 +38,7 @@ module tn_cmd_fv
     input slot_t    devt_slot_i,
     input status_t  devt_status_i,
     input logic     be_desc_ready_i,
+    input logic     cancel_ready_i,
     input logic     be_rsp_valid_i,
     input logic [1:0] be_rsp_pick_i,
     input status_t  be_rsp_status_i,
@@ -64,6 +65,8 @@ module tn_cmd_fv
   slot_t dgo;
   logic be_desc_valid, be_rsp_ready;
   be_desc_t be_desc;
+  logic cancel_valid;
+  tag_t cancel;
   logic cpl_valid, cpl_note_valid;
   cpl_req_t cpl;
   seq_t cpl_note_seq;
@@ -126,6 +129,9 @@ module tn_cmd_fv
       .be_rsp_valid_i   (be_rsp_valid_i),
       .be_rsp_ready_o   (be_rsp_ready),
       .be_rsp_i         (be_rsp),
+      .cancel_valid_o   (cancel_valid),
+      .cancel_ready_i   (cancel_ready_i),
+      .cancel_o         (cancel),
       .cpl_valid_o      (cpl_valid),
       .cpl_ready_i      (cpl_ready_i),
       .cpl_o            (cpl),

@@ -177,15 +177,32 @@ module tn_cmd
   // ------------------------------------------------------------------
   // Command context, one SQE per tag
   // ------------------------------------------------------------------
-  // Firmware window reads go first and only wait while dispatch holds the
-  // RAM output.
-  assign sqe_rd_gnt = sqe_rd_req && !prep_hold;
-  assign ctx_re = sqe_rd_gnt || prep_re;
-  assign ctx_raddr = sqe_rd_gnt ? sqe_rd_tag : prep_raddr;
+  // Firmware window reads go first and only wait while dispatch has a read
+  // in flight or a word at the RAM output. The RAM registers its ports next
+  // to the tiles, so a read returns two cycles after it starts, and the
+  // mailbox gets its grant one cycle late to see the word at the time it
+  // expects.
+  logic sqe_rd_start, sqe_rd_started_q;
+
+  assign sqe_rd_start = sqe_rd_req && !sqe_rd_started_q && !prep_hold;
+  assign sqe_rd_gnt = sqe_rd_started_q;
+  assign ctx_re = sqe_rd_start || prep_re;
+  assign ctx_raddr = sqe_rd_start ? sqe_rd_tag : prep_raddr;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sqe_rd_started_q <= 1'b0;
+    end else if (clr_i) begin
+      sqe_rd_started_q <= 1'b0;
+    end else begin
+      sqe_rd_started_q <= sqe_rd_start;
+    end
+  end
 
   tn_ram_1r1w #(
       .DEPTH(NUM_TAGS),
-      .WIDTH(SQE_W)
+      .WIDTH(SQE_W),
+      .PORT_REG(1'b1)
   ) u_ctx (
       .clk_i  (clk_i),
       .ret_i  (ret_i),
@@ -286,7 +303,7 @@ module tn_cmd
       .ctx_re_o     (prep_re),
       .ctx_raddr_o  (prep_raddr),
       .ctx_rdata_i  (ctx_rdata),
-      .ctx_gnt_i    (!sqe_rd_req),
+      .ctx_gnt_i    (!sqe_rd_req || sqe_rd_started_q),
       .ctx_hold_o   (prep_hold),
       .prp_valid_o  (prp_valid_o),
       .prp_ready_i  (prp_ready_i),
@@ -595,6 +612,7 @@ module tn_cmd
   `TN_ASSERT(CmdBeOutInRange, be_out_q <= (TAG_W + 1)'(NUM_TAGS), clk_i, rst_ni)
   `TN_ASSERT(CmdDmaOutInRange, 32'(dma_out_q) <= NUM_SLOTS, clk_i, rst_ni)
   `TN_ASSERT_IMPL(CmdSqeTagInRange, sqe_valid_i, 32'(sqe_i.tag) < NUM_TAGS, clk_i, rst_ni)
+  `TN_ASSERT(CmdOneCtxRead, !(sqe_rd_start && prep_re), clk_i, rst_ni)
   `TN_ASSERT_IMPL(CmdHitOpenSlot, disp_hit_valid, abort_open[disp_hit.slot], clk_i, rst_ni)
   `TN_ASSERT_KNOWN(CmdValidsKnown, {cpl_valid_o, be_desc_valid_o, dmac_valid_o, dgo_valid_o,
                                     prp_valid_o, qop_valid_o, abort_hit_valid_o}, clk_i, rst_ni)

@@ -4,6 +4,9 @@
 // transfer, reads its SQE from the context RAM and turns it into a job for
 // the chunk stage. The job's PRP request goes to tn_prp in the same cycle
 // the job is queued, so tn_prp can walk lists ahead of the chunk stage.
+// The context read takes two cycles. We start one only when no read is in
+// flight and the word at the RAM output, if any, moves on in this cycle for
+// certain, so the start depends on flops alone.
 module tn_cmd_prep
   import tn_pkg::*;
   import tn_cmd_pkg::*;
@@ -49,6 +52,7 @@ module tn_cmd_prep
 
   logic take;
   logic take_fw;
+  logic issue_q;
   logic read_valid_q;
   logic read_fw_q;
   dq_ent_t read_cmd_q;
@@ -89,7 +93,7 @@ module tn_cmd_prep
   // ------------------------------------------------------------------
   // Context read, firmware transfers first
   // ------------------------------------------------------------------
-  assign ctx_hold_o = read_valid_q && !read_advance;
+  assign ctx_hold_o = issue_q || (read_valid_q && out_valid_q);
   assign take = dispatch_en_i && ctx_gnt_i && !ctx_hold_o && (xr_valid_i || q_valid);
   assign take_fw = xr_valid_i;
   assign xr_ready_o = take && take_fw;
@@ -97,15 +101,21 @@ module tn_cmd_prep
   assign ctx_re_o = take;
   assign ctx_raddr_o = take_fw ? xr_i.tag : q_head.tag;
 
+  // The word is at the RAM output while read_valid_q is set
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      issue_q      <= 1'b0;
       read_valid_q <= 1'b0;
     end else if (clr_i) begin
+      issue_q      <= 1'b0;
       read_valid_q <= 1'b0;
-    end else if (take) begin
-      read_valid_q <= 1'b1;
-    end else if (read_advance) begin
-      read_valid_q <= 1'b0;
+    end else begin
+      issue_q <= take;
+      if (issue_q) begin
+        read_valid_q <= 1'b1;
+      end else if (read_advance) begin
+        read_valid_q <= 1'b0;
+      end
     end
   end
 
@@ -231,12 +241,13 @@ module tn_cmd_prep
       .count_o    (job_count)
   );
 
-  assign busy_o = read_valid_q || out_valid_q || (dispatch_en_i && (xr_valid_i || !q_empty));
+  assign busy_o = issue_q || read_valid_q || out_valid_q || (dispatch_en_i && (xr_valid_i || !q_empty));
 
   // Checks
   `TN_ASSERT_HANDSHAKE(PrepPrpStable, prp_valid_o, prp_ready_i, prp_o, clk_i, rst_ni && !clr_i)
   `TN_ASSERT_IMPL(PrepLengthInRange, prp_valid_o,
                   (prp_o.length != '0) && (prp_o.length <= xlen_t'(MAX_XFER_BYTES)), clk_i, rst_ni)
   `TN_ASSERT(PrepJobCount, 32'(job_count) <= JOB_DEPTH, clk_i, rst_ni)
+  `TN_ASSERT(PrepOneRead, !(issue_q && read_valid_q), clk_i, rst_ni)
 
 endmodule

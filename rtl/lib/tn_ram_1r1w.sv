@@ -3,10 +3,13 @@
 // Synchronous read with one cycle of latency. A read of the address being
 // written in the same cycle returns the old word, so callers that need the
 // new value bypass it themselves. There is no write mask, because the
-// macros behind this wrapper have none.
+// macros behind this wrapper have none. PORT_REG puts a register stage in
+// front of both ports, which delays every write and read by one cycle and
+// leaves the ordering between them as it was.
 module tn_ram_1r1w #(
     parameter int unsigned DEPTH = 64,
     parameter int unsigned WIDTH = 32,
+    parameter bit PORT_REG = 1'b0,
     localparam int unsigned AW = (DEPTH > 1) ? unsigned'($clog2(DEPTH)) : 1
 ) (
     input  logic             clk_i,
@@ -70,7 +73,66 @@ module tn_ram_1r1w #(
     return best;
   endfunction
 
-  if (DEPTH * WIDTH > FLOP_MAX_BITS) begin : g_macro
+  localparam bit USE_MACROS = (DEPTH * WIDTH > FLOP_MAX_BITS);
+`else
+  localparam bit USE_MACROS = 1'b0;
+`endif
+
+  if (!USE_MACROS) begin : g_flop
+    logic             we;
+    logic             re;
+    logic [   AW-1:0] waddr;
+    logic [   AW-1:0] raddr;
+    logic [WIDTH-1:0] wdata;
+    logic [WIDTH-1:0] mem_q   [DEPTH];
+    logic [WIDTH-1:0] rdata_q;
+
+    if (PORT_REG) begin : g_port_reg
+      logic             we_q;
+      logic             re_q;
+      logic [   AW-1:0] waddr_q;
+      logic [   AW-1:0] raddr_q;
+      logic [WIDTH-1:0] wdata_q;
+
+      // The enables follow the ports every cycle, so they need no reset
+      always_ff @(posedge clk_i) begin
+        we_q    <= we_i;
+        re_q    <= re_i;
+        waddr_q <= waddr_i;
+        raddr_q <= raddr_i;
+        wdata_q <= wdata_i;
+      end
+
+      assign we    = we_q;
+      assign re    = re_q;
+      assign waddr = waddr_q;
+      assign raddr = raddr_q;
+      assign wdata = wdata_q;
+    end else begin : g_port
+      assign we    = we_i;
+      assign re    = re_i;
+      assign waddr = waddr_i;
+      assign raddr = raddr_i;
+      assign wdata = wdata_i;
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (we && !ret_i) begin
+        mem_q[waddr] <= wdata;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (re && !ret_i) begin
+        rdata_q <= mem_q[raddr];
+      end
+    end
+
+    assign rdata_o = rdata_q;
+  end
+
+`ifdef TN_ASAP7
+  if (USE_MACROS) begin : g_macro
     localparam int unsigned SHAPE = cheapest_shape();
     localparam int unsigned TILE_DEPTH = shape_depth(SHAPE);
     localparam int unsigned TILE_WIDTH = shape_width(SHAPE);
@@ -87,8 +149,11 @@ module tn_ram_1r1w #(
     logic [ROW_W-1:0] rrow;
     logic [ROW_W-1:0] rrow_q;
     logic [PAD_W-1:0] wdata_pad;
+    logic [PAD_W-1:0] wdata_tiles;
     logic [PAD_W-1:0] row_rdata[ROWS];
     logic [TILE_WIDTH-1:0] wmask;
+    logic read;
+    logic [ROW_W-1:0] read_row;
 
     // Address split
     always_comb begin
@@ -109,12 +174,35 @@ module tn_ram_1r1w #(
     end
     assign wmask = '1;
 
+    // Port stage
+    // Each write data flop drives one tile per row. The addresses and enables
+    // are registered again in every row below.
+    if (PORT_REG) begin : g_port_reg
+      logic [PAD_W-1:0] wdata_q;
+      logic re_q;
+      logic [ROW_W-1:0] rrow_p_q;
+
+      always_ff @(posedge clk_i) begin
+        wdata_q  <= wdata_pad;
+        re_q     <= re_i;
+        rrow_p_q <= rrow;
+      end
+
+      assign wdata_tiles = wdata_q;
+      assign read = re_q;
+      assign read_row = rrow_p_q;
+    end else begin : g_port
+      assign wdata_tiles = wdata_pad;
+      assign read = re_i;
+      assign read_row = rrow;
+    end
+
     // Read row select
     // Only the addressed row is read, and the others hold their last word,
     // so the row select is held from the read that owns the output.
     always_ff @(posedge clk_i) begin
-      if (re_i && !ret_i) begin
-        rrow_q <= rrow;
+      if (read && !ret_i) begin
+        rrow_q <= read_row;
       end
     end
 
@@ -122,51 +210,77 @@ module tn_ram_1r1w #(
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       logic tile_we;
       logic tile_re;
+      logic [TILE_AW-1:0] row_waddr;
+      logic [TILE_AW-1:0] row_raddr;
 
-      assign tile_we = we_i && !ret_i && (wrow == ROW_W'($unsigned(row)));
-      assign tile_re = re_i && !ret_i && (rrow == ROW_W'($unsigned(row)));
+      if (PORT_REG) begin : g_row_reg
+        logic we_q;
+        logic re_q;
+        logic [TILE_AW-1:0] waddr_q;
+        logic [TILE_AW-1:0] raddr_q;
+
+        // One copy per row, so no flop drives more than one row of tiles.
+        // Keep stops synthesis from merging the copies back into one.
+        (* keep *)
+        always_ff @(posedge clk_i) begin
+          we_q    <= we_i && (wrow == ROW_W'($unsigned(row)));
+          re_q    <= re_i && (rrow == ROW_W'($unsigned(row)));
+          waddr_q <= tile_waddr;
+          raddr_q <= tile_raddr;
+        end
+
+        assign tile_we   = we_q && !ret_i;
+        assign tile_re   = re_q && !ret_i;
+        assign row_waddr = waddr_q;
+        assign row_raddr = raddr_q;
+      end else begin : g_row_port
+        assign tile_we   = we_i && !ret_i && (wrow == ROW_W'($unsigned(row)));
+        assign tile_re   = re_i && !ret_i && (rrow == ROW_W'($unsigned(row)));
+        assign row_waddr = tile_waddr;
+        assign row_raddr = tile_raddr;
+      end
 
       for (genvar col = 0; col < COLS; col++) begin : g_col
         logic [TILE_WIDTH-1:0] tile_wdata;
         logic [TILE_WIDTH-1:0] tile_rdata;
 
-        assign tile_wdata = wdata_pad[col*TILE_WIDTH+:TILE_WIDTH];
+        assign tile_wdata = wdata_tiles[col*TILE_WIDTH+:TILE_WIDTH];
         assign row_rdata[row][col*TILE_WIDTH+:TILE_WIDTH] = tile_rdata;
 
         if (SHAPE == 0) begin : g_128x64
           fakeregfile_128x64 u_tile (
               .wclk     (clk_i),
               .wen_in   (tile_we),
-              .waddr_in (tile_waddr),
+              .waddr_in (row_waddr),
               .wdata_in (tile_wdata),
               .wmask_in (wmask),
               .rclk     (clk_i),
               .ren_in   (tile_re),
-              .raddr_in (tile_raddr),
+              .raddr_in (row_raddr),
               .rdata_out(tile_rdata)
           );
         end else if (SHAPE == 1) begin : g_64x64
           fakeregfile_64x64 u_tile (
               .wclk     (clk_i),
               .wen_in   (tile_we),
-              .waddr_in (tile_waddr),
+              .waddr_in (row_waddr),
               .wdata_in (tile_wdata),
               .wmask_in (wmask),
               .rclk     (clk_i),
               .ren_in   (tile_re),
-              .raddr_in (tile_raddr),
+              .raddr_in (row_raddr),
               .rdata_out(tile_rdata)
           );
         end else begin : g_32x46
           fakeregfile_32x46 u_tile (
               .wclk     (clk_i),
               .wen_in   (tile_we),
-              .waddr_in (tile_waddr),
+              .waddr_in (row_waddr),
               .wdata_in (tile_wdata),
               .wmask_in (wmask),
               .rclk     (clk_i),
               .ren_in   (tile_re),
-              .raddr_in (tile_raddr),
+              .raddr_in (row_raddr),
               .rdata_out(tile_rdata)
           );
         end
@@ -180,41 +294,7 @@ module tn_ram_1r1w #(
 
     assign rdata_row = row_rdata[rrow_q];
     assign rdata_o   = rdata_row[WIDTH-1:0];
-  end else begin : g_flop
-    logic [WIDTH-1:0] mem_q[DEPTH];
-    logic [WIDTH-1:0] rdata_q;
-
-    always_ff @(posedge clk_i) begin
-      if (we_i && !ret_i) begin
-        mem_q[waddr_i] <= wdata_i;
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (re_i && !ret_i) begin
-        rdata_q <= mem_q[raddr_i];
-      end
-    end
-
-    assign rdata_o = rdata_q;
   end
-`else
-  logic [WIDTH-1:0] mem_q[DEPTH];
-  logic [WIDTH-1:0] rdata_q;
-
-  always_ff @(posedge clk_i) begin
-    if (we_i && !ret_i) begin
-      mem_q[waddr_i] <= wdata_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (re_i && !ret_i) begin
-      rdata_q <= mem_q[raddr_i];
-    end
-  end
-
-  assign rdata_o = rdata_q;
 `endif
 
   // Checks

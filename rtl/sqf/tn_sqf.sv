@@ -278,7 +278,6 @@ module tn_sqf
   sqe_t send_sqe;
   seq_t seq_q;
   sqe_msg_t sqe_push;
-  logic sqe_in_ready;
   logic cinfo_valid_q;
   cinfo_wr_t cinfo_q;
   logic [TAG_W:0] inflight_q;
@@ -334,21 +333,44 @@ module tn_sqf
 
   assign sqe_push = '{tag: send_tag, sqid: b1_sqid_q, seq: seq_q, sqe: send_sqe};
 
-  tn_fifo #(
-      .WIDTH($bits(sqe_msg_t)),
-      .DEPTH(SQE_DEPTH)
-  ) u_sqe_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clr_i      (clr_i),
-      .in_valid_i (b1_send),
-      .in_ready_o (sqe_in_ready),
-      .in_data_i  (sqe_push),
-      .out_valid_o(sqe_valid_o),
-      .out_ready_i(sqe_ready_i),
-      .out_data_o (sqe_o),
-      .count_o    (sqe_count)
-  );
+  // tn_cmd takes the entry straight from a register, because it fans out to
+  // decode and to every row of the context RAM. An entry that arrives while
+  // that register waits goes to a spare one behind it.
+  logic out_valid_q, spare_valid_q;
+  sqe_msg_t out_q, spare_q;
+  logic out_load;
+  logic sqe_pop;
+
+  assign sqe_pop   = out_valid_q && sqe_ready_i;
+  assign out_load  = !out_valid_q || sqe_pop;
+  assign sqe_count = 2'(out_valid_q) + 2'(spare_valid_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q   <= 1'b0;
+      spare_valid_q <= 1'b0;
+    end else if (clr_i) begin
+      out_valid_q   <= 1'b0;
+      spare_valid_q <= 1'b0;
+    end else if (out_load) begin
+      out_valid_q   <= spare_valid_q || b1_send;
+      spare_valid_q <= spare_valid_q && b1_send;
+    end else if (b1_send) begin
+      spare_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_load) begin
+      out_q <= spare_valid_q ? spare_q : sqe_push;
+    end
+    if (b1_send && !out_load) begin
+      spare_q <= sqe_push;
+    end
+  end
+
+  assign sqe_valid_o = out_valid_q;
+  assign sqe_o = out_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -575,7 +597,8 @@ module tn_sqf
       !(beat_accept && hrdb_i.last) || ({1'b0, beat_q[beat_fidx]} == {count_q[beat_fidx], 1'b0} - 5'd1),
       clk_i, rst_ni)
   `TN_ASSERT(SqfTagOnSend, !b1_send || pool_avail[b1_pool], clk_i, rst_ni)
-  `TN_ASSERT(SqfSqeRoom, !b1_send || sqe_in_ready, clk_i, rst_ni)
+  `TN_ASSERT(SqfSqeRoom, !b1_send || !spare_valid_q, clk_i, rst_ni)
+  `TN_ASSERT(SqfSpareBehindOut, !spare_valid_q || out_valid_q, clk_i, rst_ni)
   `TN_ASSERT(
       SqfAvailNoUnderflow,
       (avail_q[POOL_ADMIN] + avail_add[POOL_ADMIN] >= avail_sub[POOL_ADMIN]) && (avail_q[POOL_IO] + avail_add[POOL_IO] >= avail_sub[POOL_IO]),

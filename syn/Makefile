@@ -15,13 +15,14 @@ ORFS = $(MAKE) --no-print-directory -C $(BUILD) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(SYN_DIR)/config.mk WORK_HOME=$(BUILD) NUM_CORES=$(NUM_CORES)
 ORFS_VAR = $$($(ORFS) print-$(1) | sed -n 's/^$(1): //p')
 
-RESULTS = $(BUILD)/results/asap7/tn_top/base
-REPORTS = $(BUILD)/reports/asap7/tn_top/base
+DESIGN ?= tn_top
+RESULTS = $(BUILD)/results/asap7/$(DESIGN)/base
+REPORTS = $(BUILD)/reports/asap7/$(DESIGN)/base
 NETLIST = $(RESULTS)/1_2_yosys.v
 STDCELL_V = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 port_msb = $$(sed -n 's/^ *[a-z]*put \[\([0-9]*\):0\] $(1);/\1/p' $(NETLIST))
 
-.PHONY: synth sta pnr gl_reset_check clean
+.PHONY: synth sta pnr gl_reset_check gl_test clean
 
 # Full-size netlist, its slow-corner timing and its reset from unknown state
 synth:
@@ -29,8 +30,14 @@ synth:
 	$(ORFS) synth
 	$(MAKE) -f $(SYN_DIR)/Makefile sta gl_reset_check BUILD=$(BUILD)
 
+# One unit alone at full size, with the same SDC
+synth-%:
+	mkdir -p $(BUILD)
+	$(ORFS) TN_UNIT=$* synth
+	$(MAKE) -f $(SYN_DIR)/Makefile sta BUILD=$(BUILD) DESIGN=tn_$*
+
 sta:
-	set -o pipefail; REPORT_DIR=$(REPORTS)/sta NETLIST=$(NETLIST) SDC_FILE=$(SYN_DIR)/tn_top.sdc \
+	set -o pipefail; DESIGN=$(DESIGN) REPORT_DIR=$(REPORTS)/sta NETLIST=$(NETLIST) SDC_FILE=$(SYN_DIR)/tn_top.sdc \
 	  WC_LIBS="$(call ORFS_VAR,WC_LIB_FILES)" \
 	  sta -no_init -no_splash -exit $(SYN_DIR)/sta.tcl 2>&1 | tee $(REPORTS)/sta.log
 	grep -E '^(Chip area|[[:space:]]+[0-9]+ +[0-9.E+-]* +cells$$)' $(REPORTS)/synth_stat.txt | tail -2
@@ -64,6 +71,26 @@ gl_reset_check:
 	  $(SYN_DIR)/models/*.v $(STDCELL_V)/*RVT*.v $(STDCELL_V)/empty.v
 	set -o pipefail; vvp -n $(BUILD)/gl/gl_reset_check.vvp | tee $(BUILD)/gl/gl_reset_check.log
 	grep -q '^PASS gl_reset_check' $(BUILD)/gl/gl_reset_check.log
+
+# One top-level test on the synthesized netlist
+# The C++ testbench drives the netlist through the same ports as the RTL.
+# Verilator reads the ASAP7 cell models, UDP tables included, but not their
+# specify blocks, which carry no function.
+GL_TEST ?= smoke
+GL_SEED ?= 1
+GL_JOBS ?= 2
+TB_DIR = $(SYN_DIR)/../dv/tb
+
+gl_test:
+	mkdir -p $(BUILD)/gl_test
+	verilator --cc --exe --build -j $(GL_JOBS) --top-module tn_top \
+	  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-TIMESCALEMOD \
+	  -CFLAGS "-std=c++20 -O1 -I$(TB_DIR)" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+	  -Mdir $(BUILD)/gl_test $(NETLIST) $(SYN_DIR)/models/*.v $(STDCELL_V)/*RVT*.v \
+	  $(wildcard $(TB_DIR)/*.cpp) -o Vtn_top
+	set -o pipefail; $(BUILD)/gl_test/Vtn_top --test $(GL_TEST) --seed $(GL_SEED) \
+	  | tee $(BUILD)/gl_test/$(GL_TEST).log
+	grep -q '^PASS $(GL_TEST) ' $(BUILD)/gl_test/$(GL_TEST).log
 
 clean:
 	rm -rf $(BUILD)

@@ -1,4 +1,4 @@
-# Slow-corner timing of the synthesized tn_top netlist
+# Slow-corner timing of a synthesized netlist (tn_top or one unit)
 
 set out $::env(REPORT_DIR)
 file mkdir $out
@@ -7,7 +7,7 @@ foreach lib $::env(WC_LIBS) {
   read_liberty $lib
 }
 read_verilog $::env(NETLIST)
-link_design tn_top
+link_design $::env(DESIGN)
 read_sdc $::env(SDC_FILE)
 
 # The reset tree is not buffered until placement, so recovery and removal
@@ -83,8 +83,10 @@ close $table
 # Worst paths in full
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
   -fields {fanout} -digits 1 > $out/worst_paths.txt
-report_checks -path_delay max -through [get_ports qactive_o] -digits 1 \
-  > $out/qactive_path.txt
+set wake_output [get_ports -quiet qactive_o]
+if {[llength $wake_output]} {
+  report_checks -path_delay max -through $wake_output -digits 1 > $out/qactive_path.txt
+}
 report_check_types -max_slew -max_capacitance -max_fanout -violators \
   > $out/drv_violators.txt
 check_setup -verbose > $out/check_setup.txt

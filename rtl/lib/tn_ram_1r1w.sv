@@ -27,7 +27,9 @@ module tn_ram_1r1w #(
 `ifdef TN_ASAP7
   // Register file shapes in the ASAP7 platform
   localparam int unsigned NUM_SHAPES = 3;
-  localparam int unsigned FLOP_MAX_BITS = 4096;
+  // Arrays below this size stay in flops. The flow refuses larger ones, and
+  // at exactly this size the tiles are already smaller than the flops.
+  localparam int unsigned MACRO_MIN_BITS = 4096;
 
   function automatic int unsigned shape_depth(int unsigned shape);
     case (shape)
@@ -73,7 +75,7 @@ module tn_ram_1r1w #(
     return best;
   endfunction
 
-  localparam bit USE_MACROS = (DEPTH * WIDTH > FLOP_MAX_BITS);
+  localparam bit USE_MACROS = (DEPTH * WIDTH >= MACRO_MIN_BITS);
 `else
   localparam bit USE_MACROS = 1'b0;
 `endif

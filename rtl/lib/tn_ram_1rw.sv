@@ -21,7 +21,9 @@ module tn_ram_1rw #(
 `ifdef TN_ASAP7
   // Single-port SRAM shapes in the ASAP7 platform
   localparam int unsigned NUM_SHAPES = 5;
-  localparam int unsigned FLOP_MAX_BITS = 4096;
+  // Arrays below this size stay in flops. The flow refuses larger ones, and
+  // at exactly this size the tiles are already smaller than the flops.
+  localparam int unsigned MACRO_MIN_BITS = 4096;
 
   function automatic int unsigned shape_depth(int unsigned shape);
     case (shape)
@@ -73,7 +75,7 @@ module tn_ram_1rw #(
     return best;
   endfunction
 
-  if (DEPTH * WIDTH > FLOP_MAX_BITS) begin : g_macro
+  if (DEPTH * WIDTH >= MACRO_MIN_BITS) begin : g_macro
     localparam int unsigned SHAPE = cheapest_shape();
     localparam int unsigned TILE_DEPTH = shape_depth(SHAPE);
     localparam int unsigned TILE_WIDTH = shape_width(SHAPE);

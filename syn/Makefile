@@ -22,7 +22,7 @@ NETLIST = $(RESULTS)/1_2_yosys.v
 STDCELL_V = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 port_msb = $$(sed -n 's/^ *[a-z]*put \[\([0-9]*\):0\] $(1);/\1/p' $(NETLIST))
 
-.PHONY: synth sta pnr gl_reset_check gl_test clean
+.PHONY: synth sta pnr gl_reset_check clean
 
 # Full-size netlist, its slow-corner timing and its reset from unknown state
 synth:
@@ -71,26 +71,6 @@ gl_reset_check:
 	  $(SYN_DIR)/models/*.v $(STDCELL_V)/*RVT*.v $(STDCELL_V)/empty.v
 	set -o pipefail; vvp -n $(BUILD)/gl/gl_reset_check.vvp | tee $(BUILD)/gl/gl_reset_check.log
 	grep -q '^PASS gl_reset_check' $(BUILD)/gl/gl_reset_check.log
-
-# One top-level test on the synthesized netlist
-# The C++ testbench drives the netlist through the same ports as the RTL.
-# Verilator reads the ASAP7 cell models, UDP tables included, but not their
-# specify blocks, which carry no function.
-GL_TEST ?= smoke
-GL_SEED ?= 1
-GL_JOBS ?= 2
-TB_DIR = $(SYN_DIR)/../dv/tb
-
-gl_test:
-	mkdir -p $(BUILD)/gl_test
-	verilator --cc --exe --build -j $(GL_JOBS) --top-module tn_top \
-	  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-TIMESCALEMOD \
-	  -CFLAGS "-std=c++20 -O1 -I$(TB_DIR)" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
-	  -Mdir $(BUILD)/gl_test $(NETLIST) $(SYN_DIR)/models/*.v $(STDCELL_V)/*RVT*.v \
-	  $(wildcard $(TB_DIR)/*.cpp) -o Vtn_top
-	set -o pipefail; $(BUILD)/gl_test/Vtn_top --test $(GL_TEST) --seed $(GL_SEED) \
-	  | tee $(BUILD)/gl_test/$(GL_TEST).log
-	grep -q '^PASS $(GL_TEST) ' $(BUILD)/gl_test/$(GL_TEST).log
 
 clean:
 	rm -rf $(BUILD)

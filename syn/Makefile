@@ -15,8 +15,9 @@ ORFS = $(MAKE) --no-print-directory -C $(BUILD) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(SYN_DIR)/config.mk WORK_HOME=$(BUILD) NUM_CORES=$(NUM_CORES)
 ORFS_VAR = $$($(ORFS) print-$(1) | sed -n 's/^$(1): //p')
 
-RESULTS = $(BUILD)/results/asap7/tn_top/base
-REPORTS = $(BUILD)/reports/asap7/tn_top/base
+DESIGN ?= tn_top
+RESULTS = $(BUILD)/results/asap7/$(DESIGN)/base
+REPORTS = $(BUILD)/reports/asap7/$(DESIGN)/base
 NETLIST = $(RESULTS)/1_2_yosys.v
 STDCELL_V = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 port_msb = $$(sed -n 's/^ *[a-z]*put \[\([0-9]*\):0\] $(1);/\1/p' $(NETLIST))
@@ -29,8 +30,14 @@ synth:
 	$(ORFS) synth
 	$(MAKE) -f $(SYN_DIR)/Makefile sta gl_reset_check BUILD=$(BUILD)
 
+# One unit alone at full size, with the same SDC
+synth-%:
+	mkdir -p $(BUILD)
+	$(ORFS) TN_UNIT=$* synth
+	$(MAKE) -f $(SYN_DIR)/Makefile sta BUILD=$(BUILD) DESIGN=tn_$*
+
 sta:
-	set -o pipefail; REPORT_DIR=$(REPORTS)/sta NETLIST=$(NETLIST) SDC_FILE=$(SYN_DIR)/tn_top.sdc \
+	set -o pipefail; DESIGN=$(DESIGN) REPORT_DIR=$(REPORTS)/sta NETLIST=$(NETLIST) SDC_FILE=$(SYN_DIR)/tn_top.sdc \
 	  WC_LIBS="$(call ORFS_VAR,WC_LIB_FILES)" \
 	  sta -no_init -no_splash -exit $(SYN_DIR)/sta.tcl 2>&1 | tee $(REPORTS)/sta.log
 	grep -E '^(Chip area|[[:space:]]+[0-9]+ +[0-9.E+-]* +cells$$)' $(REPORTS)/synth_stat.txt | tail -2

@@ -48,6 +48,8 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
 
-# Hold is repaired once, after clock tree synthesis, and routing adds a few
-# picoseconds to short paths, so we repair with a margin
-export HOLD_SLACK_MARGIN ?= 20
+# Hold is repaired after clock tree synthesis and again after global routing,
+# and detailed routing still takes a picosecond or two from short paths, so
+# we repair with a margin. At 20 ps the repair hits the flow's buffer limit
+# on the small units, whose inputs mostly go straight into flops.
+export HOLD_SLACK_MARGIN ?= 5

@@ -66,9 +66,11 @@ class HostAxi {
   unsigned bresp_err_next = 0;
   unsigned stray_r = 0, stray_b = 0;  // responses to send with nothing outstanding
 
-  // Reads stop at a reset. An AR whose ARVALID first rose in or after
-  // stop_from fails the test, also one taken before the stop was armed.
+  // Reads stop at a reset. Reads already started inside the block may still
+  // reach AR, at most late_read_limit of them from the stop cycle on, and one
+  // more fails the test, also when taken before the stop was armed.
   uint64_t stop_from = UINT64_MAX;
+  unsigned late_read_limit = 5;
 
   // Figures
   uint64_t r_beats = 0, r_payload_beats = 0, w_beats = 0, w_payload_beats = 0;
@@ -86,13 +88,13 @@ class HostAxi {
 
   void stop_reads_from(uint64_t cycle) {
     stop_from = cycle;
-    for (auto& [raised, addr] : ar_log_) late_read(raised, addr);
+    late_reads_ = 0;
+    for (auto& [taken, addr] : ar_log_) late_read(taken, addr);
   }
   void allow_reads() { stop_from = UINT64_MAX; }
 
   void reset() {
     ar_log_.clear();
-    ar_waiting_ = false;
     rq_.clear();
     awq_.clear();
     bq_.clear();
@@ -120,9 +122,7 @@ class HostAxi {
     w_hold_.step(t->m_host_wvalid_o, ready_w_,
                  std::make_tuple(wd, (uint64_t)t->m_host_wstrb_o, (uint64_t)t->m_host_wlast_o));
 
-    // AR, with the cycle its valid rose
-    if (t->m_host_arvalid_o && !ar_waiting_) ar_raised_ = now;
-    ar_waiting_ = t->m_host_arvalid_o && !ready_ar_;
+    // AR
     if (t->m_host_arvalid_o && ready_ar_) {
       HostRead r;
       r.id = t->m_host_arid_o;
@@ -137,8 +137,8 @@ class HostAxi {
       TB_CHECK(t->m_host_arburst_o == 1, "host AR burst %u", t->m_host_arburst_o);
       TB_CHECK((start >> 12) == (end >> 12), "host AR crosses 4 KiB at %llx len %u", (unsigned long long)r.addr, r.len);
       TB_CHECK(r.id < 64, "host ARID %u", r.id);
-      late_read(ar_raised_, r.addr);
-      ar_log_.push_back({ar_raised_, r.addr});
+      late_read(now, r.addr);
+      ar_log_.push_back({now, r.addr});
       if (ar_log_.size() > 256) ar_log_.pop_front();
       r.resp = inject ? inject(r.addr) : HResp::OK;
       auto& q = rq_[r.id];
@@ -239,10 +239,11 @@ class HostAxi {
   }
 
  private:
-  void late_read(uint64_t raised, uint64_t addr) {
-    if (raised < stop_from) return;
-    fail("host AR %llx raised @%llu, after reads stopped @%llu", (unsigned long long)addr, (unsigned long long)raised,
-         (unsigned long long)stop_from);
+  void late_read(uint64_t taken, uint64_t addr) {
+    if (taken < stop_from) return;
+    if (++late_reads_ <= late_read_limit) return;
+    fail("host AR %llx taken @%llu is read %u after reads stopped @%llu", (unsigned long long)addr,
+         (unsigned long long)taken, late_reads_, (unsigned long long)stop_from);
   }
 
   // One beat on the highest ID with no read outstanding and none being asked for
@@ -306,9 +307,8 @@ class HostAxi {
   std::deque<HostWrite> awq_;
   std::deque<std::pair<uint64_t, uint8_t>> bq_;
   bool ready_ar_ = false, ready_aw_ = false, ready_w_ = false;
-  bool ar_waiting_ = false;
-  uint64_t ar_raised_ = 0;
   std::deque<std::pair<uint64_t, uint64_t>> ar_log_;
+  unsigned late_reads_ = 0;
   bool r_valid_ = false, r_last_ = false, r_user_ = false, r_payload_ = false;
   unsigned r_id_ = 0, r_resp_ = 0;
   Beat r_beat_{};

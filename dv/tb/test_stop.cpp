@@ -142,6 +142,45 @@ TB_TEST(reset_list_walk_cc) { co_await list_walk_case(env, STOP_CC); }
 TB_TEST(reset_list_walk_flr) { co_await list_walk_case(env, STOP_FLR); }
 TB_TEST(reset_list_walk_abrupt) { co_await list_walk_case(env, STOP_ABRUPT); }
 
+// A reset lands while ARREADY is held, so the host interface's AR buffer is
+// full and the next SQE read waits at its ready. That read must stay up.
+static Task<> held_read_round(Env& env, StopKind kind) {
+  if (!co_await bringup(env, 4, 64)) co_return;
+  env.fw_auto_ack_reset = false;
+  env.host.hold_ar = true;
+  for (unsigned q = 1; q <= 4; q++) env.submit(q, env.make_rw(false, 1, 64ull * q, 7));
+  co_await until([&env] { return env.top->m_host_arvalid_o; });
+  co_await cycles(urand(20, 60));
+  TB_CHECK(env.host.reads_outstanding() == 0, "an AR was taken while ARREADY was held");
+  any_status_all(env);
+
+  uint64_t start = 0;
+  if (kind == STOP_FLR) {
+    env.top->flr_req_i = 1;
+    start = env.now + 1;
+  } else {
+    uint32_t cc = 1 | 6 << 16 | 4 << 20;
+    start = co_await write_cc(env, cc & ~1u);
+  }
+  env.host.stop_reads_from(start);
+  co_await cycles(urand(1, 50));
+  env.host.hold_ar = false;
+  if (!co_await reset_quiet(env, STOP_NAMES[kind])) co_return;
+  co_await reset_done(env, kind == STOP_FLR);
+  env.host.allow_reads();
+  env.fw_auto_ack_reset = true;
+
+  if (!co_await bringup(env, 1, 64)) co_return;
+  auto c = env.submit(1, env.make_rw(false, 1, 64, 15));
+  co_await env.wait_done(c);
+  co_await env.disable();
+}
+
+TB_TEST(reset_fetch_held_read) {
+  co_await held_read_round(env, STOP_CC);
+  if (!log().failed) co_await held_read_round(env, STOP_FLR);
+}
+
 // What the back end saw of the command being aborted
 struct AbortWatch {
   int tag = -1;

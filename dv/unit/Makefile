@@ -1,7 +1,7 @@
-# Unit testbenches for tn_qtab, tn_cq and tn_prp
+# Unit testbenches for tn_qtab, tn_cq, tn_prp and tn_regs
 
 HERE  := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
-UNITS ?= qtab cq prp
+UNITS ?= qtab cq prp regs
 RTL   ?= $(abspath $(HERE)/../../rtl)
 BUILD ?= $(abspath $(HERE)/../../build/unit)
 JOBS  ?= 4

@@ -30,7 +30,7 @@ def read_table(name, fields=3, required=False):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", required=True)
-    parser.add_argument("--units", default="qtab cq prp")
+    parser.add_argument("--units", default="qtab cq prp regs")
     parser.add_argument("--only", default="", help="unit/test names, or unit/all")
     parser.add_argument("--timeout", type=int, default=300)
     parser.add_argument("--stop-on-fail", action="store_true")

@@ -219,6 +219,24 @@ inline void parse_args(Run& run, int argc, char** argv) {
   run.rng.seed(run.seed * 0x9e3779b97f4a7c15ull + 1);
 }
 
+// Give rst_ni a falling edge, so the asynchronous reset acts before the first clock
+template <typename Dut>
+inline void pulse_reset(Dut& dut, int cycles = 4) {
+  dut.clk_i = 0;
+  dut.rst_ni = 1;
+  dut.eval();
+  dut.rst_ni = 0;
+  dut.eval();
+  for (int i = 0; i < cycles; i++) {
+    dut.clk_i = 1;
+    dut.eval();
+    dut.clk_i = 0;
+    dut.eval();
+  }
+  dut.rst_ni = 1;
+  dut.eval();
+}
+
 // Random initial state for every flop and RAM that reset leaves alone
 inline std::unique_ptr<VerilatedContext> make_context(Run& run, int argc, char** argv) {
   auto ctx = std::make_unique<VerilatedContext>();

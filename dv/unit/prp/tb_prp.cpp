@@ -117,21 +117,8 @@ struct Bench {
   }
 
   void reset() {
-    // Give rst_ni a falling edge, so the asynchronous reset acts before the first clock
     drive_idle();
-    dut->clk_i = 0;
-    dut->rst_ni = 1;
-    dut->eval();
-    dut->rst_ni = 0;
-    dut->eval();
-    for (int i = 0; i < 4; i++) {
-      dut->clk_i = 1;
-      dut->eval();
-      dut->clk_i = 0;
-      dut->eval();
-    }
-    dut->rst_ni = 1;
-    dut->eval();
+    pulse_reset(*dut);
   }
 
   // ----------------------------------------------------------------

@@ -209,7 +209,7 @@ def mutant(row, args):
 
 
 def prove(row, args):
-    """Runs the equivalence proof equiv/<id>.eqy or equiv/<id>.ys on an unchanged and a mutated copy."""
+    """Runs the equivalence proof equiv/<id>.eqy, .ys or .sby on an unchanged and a mutated copy."""
     work = os.path.join(args.build, "prove", row["id"])
     gold = fresh_copy(work, args.rtl)
     os.rename(gold, os.path.join(work, "gold"))
@@ -219,14 +219,19 @@ def prove(row, args):
         return "line gone"
     shutil.copytree(os.path.join(HERE, "equiv"), os.path.join(work, "equiv"))
     script = os.path.join(work, "equiv", row["id"])
+    where = work
     if os.path.exists(script + ".eqy"):
         cmd = ["eqy", "-f", script + ".eqy", "-d", os.path.join(work, "eqy"), "-j", str(os.cpu_count() or 2)]
     elif os.path.exists(script + ".ys"):
         cmd = ["yosys", "-q", "-l", os.path.join(work, "yosys.log"), "-s", script + ".ys"]
+    elif os.path.exists(script + ".sby"):
+        # sby reads the paths in [files] from the folder it runs in
+        cmd = ["sby", "-f", "-d", os.path.join(work, "sby"), script + ".sby"]
+        where = os.path.join(work, "equiv")
     else:
         return "no proof"
     try:
-        rc = subprocess.run(cmd, cwd=work, stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT,
+        rc = subprocess.run(cmd, cwd=where, stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT,
                             timeout=args.build_timeout * 2).returncode
     except subprocess.TimeoutExpired:
         return "time-out"
@@ -297,11 +302,10 @@ def main():
         start = time.time()
         return row, prove(row, args), time.time() - start
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, verdict, secs in pool.map(timed_proof, [r for r in rows if r["id"] in proved]):
-            print(f"{row['id']:5s} {row['unit']:5s} {row['kind']:8s} {verdict:12s} {secs:6.0f} s  "
-                  f"{row['file']}:{row['line']}  equivalence proof", flush=True)
-            results.append((row, verdict))
+    # The proofs run one at a time next to the builds and tests, to keep them off
+    # the critical path
+    proofs = concurrent.futures.ThreadPoolExecutor(max_workers=1)
+    proof_runs = [proofs.submit(timed_proof, r) for r in rows if r["id"] in proved]
     rows = [r for r in rows if r["id"] not in proved]
 
     # One unchanged top-level build serves every top-level baseline, and its objects seed the
@@ -338,6 +342,12 @@ def main():
             print(f"{row['id']:5s} {row['unit']:5s} {row['kind']:8s} {verdict:12s} {secs:6.0f} s  "
                   f"{row['file']}:{row['line']}{note}  {row['test']}", flush=True)
             results.append((row, verdict))
+    for run in proof_runs:
+        row, verdict, secs = run.result()
+        print(f"{row['id']:5s} {row['unit']:5s} {row['kind']:8s} {verdict:12s} {secs:6.0f} s  "
+              f"{row['file']}:{row['line']}  equivalence proof", flush=True)
+        results.append((row, verdict))
+    proofs.shutdown()
     for row in rows:
         if row["test"] in broken:
             print(f"{row['id']:5s} {row['unit']:5s} {row['kind']:8s} {'not run':12s}          "

@@ -109,7 +109,7 @@ because CQE and MSI-X writes are rare next to the data.
 | --- | --- |
 | Timing is not met before placement: worst setup slack -954 ps, 912 failing endpoints (`make synth`). | The failing paths are set by unbuffered high fanout (the SQE hand-off into decode, and the command-context read address into 64 macros). One synthesis run was made. The RTL has not yet been changed for them and layout has not run for the whole design. |
 | `make pnr` has not completed for any unit. | tn_irq passed global routing with positive slack at both corners, and detailed routing did not finish in the time available. The other units were not started. |
-| Five cover points are never hit (CtlResetDuringShutdown, TableReadMeetsMessage, RegsDoorbellBackpressure, RegsPartialStrobe, RegsRbContention). | No test yet drives those cases. |
+| Four cover points are never hit (CtlResetDuringShutdown, TableReadMeetsMessage, RegsPartialStrobe, RegsRbContention). | No test yet drives those cases. RegsDoorbellBackpressure, the fifth miss of the last `make coverage` run, is now hit by the tn_regs unit testbench. |
 | The formal properties other than the reserve bound are bounded proofs of depth 10 to 16 on single units with narrowed inputs. | Solver time grows steeply past those depths. Parked-then-drained completions and clock gating are covered only by simulation. |
 | A CQE's SQHD covering its own entry rests on pipeline depth, not on an interlock. | The fetch-done reaches the queue table a few cycles after the last beat, and a command needs more cycles than that to complete. No assertion checks it. |
 | The PRP walker may still issue list reads for commands it had started after a reset begins. | tn_prp has no dispatch enable. The reset waits for those reads, so nothing is abandoned. |
@@ -122,4 +122,3 @@ because CQE and MSI-X writes are rare next to the data.
 | Cancel-one on the back-end port is never sent. | An aborted command lets its dispatched chunks finish. |
 | A coalescing timer can fire up to 512 ticks late with a very small COAL_TICK and a stalled host. | Stamps are 9 bits. |
 | qreqn_i must be high when reset ends. | A low qreqn_i at reset release is taken as a request and denied. |
-| Mutants m08 and m30 (tn_prp) and m23 (tn_regs) survive. | m08 and m30 are argued equivalent under the read channel rules but not proved, and both waivers are used. m23 makes the doorbell FIFO one deeper, which no test can see. tn_prp and tn_regs stay out of the CI mutant run until their rows are killed. |

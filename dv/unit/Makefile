@@ -1,7 +1,7 @@
-# Unit testbenches for tn_qtab, tn_cq, tn_prp and tn_hif
+# Unit testbenches for tn_qtab, tn_cq, tn_prp, tn_hif and tn_regs
 
 HERE  := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
-UNITS ?= qtab cq prp hif
+UNITS ?= qtab cq prp hif regs
 RTL   ?= $(abspath $(HERE)/../../rtl)
 BUILD ?= $(abspath $(HERE)/../../build/unit)
 JOBS  ?= 4

@@ -246,22 +246,3 @@ inline std::unique_ptr<VerilatedContext> make_context(Run& run, int argc, char**
   ctx->fatalOnError(true);
   return ctx;
 }
-
-// Hard reset with a falling edge on rst_ni first, so the asynchronous reset acts before the
-// first clock
-template <typename Dut>
-inline void pulse_reset(Dut& dut) {
-  dut.clk_i = 0;
-  dut.rst_ni = 1;
-  dut.eval();
-  dut.rst_ni = 0;
-  dut.eval();
-  for (int i = 0; i < 4; i++) {
-    dut.clk_i = 1;
-    dut.eval();
-    dut.clk_i = 0;
-    dut.eval();
-  }
-  dut.rst_ni = 1;
-  dut.eval();
-}

@@ -57,9 +57,9 @@ pnr-%:
 	mkdir -p $(BUILD)
 	$(ORFS) TN_UNIT=$* finish
 	LOGS=$(BUILD)/logs/asap7/tn_$*/base; \
-	jq -r --arg unit $* -s '"\($$unit): DRC \(.[0].detailedroute__route__drc_errors), setup WNS \(.[1].finish__timing__setup__ws), hold WNS \(.[1].finish__timing__hold__ws)"' \
+	jq -r --arg unit $* -s '"\($$unit): nets \(.[0].detailedroute__route__net), DRC \(.[0].detailedroute__route__drc_errors), setup WNS \(.[1].finish__timing__setup__ws), hold WNS \(.[1].finish__timing__hold__ws), cells \(.[1].finish__design__instance__count), area \(.[1].finish__design__instance__area)"' \
 	  $$LOGS/5_2_route.json $$LOGS/6_report.json | tee $(BUILD)/pnr-$*.txt; \
-	jq -e -s '.[0].detailedroute__route__drc_errors == 0 and .[1].finish__timing__setup__ws >= 0 and .[1].finish__timing__hold__ws >= 0' \
+	jq -e -s '.[0].detailedroute__route__net > 0 and .[0].detailedroute__route__drc_errors == 0 and .[1].finish__timing__setup__ws >= 0 and .[1].finish__timing__hold__ws >= 0' \
 	  $$LOGS/5_2_route.json $$LOGS/6_report.json > /dev/null
 
 # Reset of the synthesized netlist from unknown state, in Icarus

@@ -47,13 +47,16 @@ draws almost nothing.
   offset, and split into 4 KiB chunks on buffer slots.
 - 1,024 tags (16 kept for the admin queue), 16 fetches of up to 8 entries
   in flight, 64 host reads of 512 bytes out of order by ID, host writes of
-  up to 256 bytes, data, CQE and MSI-X on one write ID in order.
+  up to 256 bytes, data, CQE and MSI-X on one write ID in order. Each read
+  client has its own beat buffer, so host R is never held by a stalled
+  client.
 - Round robin and weighted round robin with an urgent class and
   arbitration burst, picked in one cycle in two levels.
 - CQ-full parking per CQ, so one full CQ never blocks the others.
 - 129 MSI-X vectors with masks, PBA and per-vector coalescing by
   aggregation threshold and time.
-- Abort by SQID and CID with fetch sequence numbers.
+- Abort by SQID and CID with fetch sequence numbers, and cancel-one to the
+  back end for an aborted command's dispatched chunks.
 - One clock gate per datapath unit, an idle timer with ASPM idle hint and
   an AMBA Q-channel with doorbell, FLR and MSI-X wake.
 
@@ -76,9 +79,10 @@ the units listed in `dv/mutants/ci_units.txt`. `make test` runs the unit
 and top-level suites and ends with one `N passed, N failed` line.
 
 Outside CI, `make model` runs the Murphi models (Debian package `rumur`),
-`make synth` synthesizes and times the whole design on ASAP7 (about 50
-minutes) and `make pnr` runs the OpenROAD flow unit by unit (see
-`syn/README.rst`).
+`make synth` synthesizes and times the whole design on ASAP7 (about 30
+minutes) and checks its reset from X in Icarus, `make -C syn synth-<unit>`
+synthesizes and times one unit alone, and `make pnr` runs the OpenROAD flow
+unit by unit (see `syn/README.rst`).
 
 ## Measured results
 
@@ -96,29 +100,34 @@ uniform from 200 to 1,000 cycles in every top-level test.
 | doorbell to a quiesced instance to SQE read | 22 cycles | 48 | `test` (qchan_wake_latency) |
 | RTL line and branch coverage | 97.4%, 96.5% | 90% | `coverage` |
 | cover points hit | 25 of 30 | all | `coverage` |
-| worst setup slack, slow corner, before placement | -954 ps | 0 | `synth` |
-| cells, area | 318,558, 80,110 um2 | | `synth` |
+| worst setup slack, slow corner, before placement | +176.1 ps, no failing endpoint | 0 | `synth` |
+| cells, area (macros included) | 311,565, 94,629 um2 | | `synth` |
+| control outputs unknown after reset from X | 0 of 200 cycles | 0 | `synth` (gl_reset_check) |
+| mutants killed or proved equivalent | 30 of 30 (26 killed, 4 proved), none waived | 30 | `mutants` |
 
 The payload figures count payload beats per clock cycle over the middle of
 the run. As a share of all beats on the channel they are above 0.998,
 because CQE and MSI-X writes are rare next to the data.
 
+Layout runs each unit alone from one `config.mk` and one SDC (`make pnr`,
+one `pnr-<unit>` target a unit). The setup and hold figures are the worst
+over the WC and BC corners.
+
+LAYOUT_TABLE
+
 ## Known issues
 
 | issue | reason |
 | --- | --- |
-| Timing is not met before placement: worst setup slack -954 ps, 912 failing endpoints (`make synth`). | The failing paths are set by unbuffered high fanout (the SQE hand-off into decode, and the command-context read address into 64 macros). One synthesis run was made. The RTL has not yet been changed for them and layout has not run for the whole design. |
-| `make pnr` has not completed for any unit. | tn_irq passed global routing with positive slack at both corners, and detailed routing did not finish in the time available. The other units were not started. |
-| Four cover points are never hit (CtlResetDuringShutdown, TableReadMeetsMessage, RegsPartialStrobe, RegsRbContention). | No test yet drives those cases. RegsDoorbellBackpressure, the fifth miss of the last `make coverage` run, is now hit by the tn_regs unit testbench. |
-| The formal properties other than the reserve bound are bounded proofs of depth 10 to 16 on single units with narrowed inputs. | Solver time grows steeply past those depths. Parked-then-drained completions and clock gating are covered only by simulation. |
-| A CQE's SQHD covering its own entry rests on pipeline depth, not on an interlock. | The fetch-done reaches the queue table a few cycles after the last beat, and a command needs more cycles than that to complete. No assertion checks it. |
-| The PRP walker may still issue list reads for commands it had started after a reset begins. | tn_prp has no dispatch enable. The reset waits for those reads, so nothing is abandoned. |
-| A blocked SQ returns to the pending vector whenever any CQ unblocks, and spends a zero-count reserve. | tn_qtab keeps one blocked bit per SQ and clears them all on any CQ change, to avoid a 129-way lookup per SQ. |
-| Drain events of several CQs are sent lowest CQ number first, and one CQ drains one entry per pipeline round trip (about 7 cycles). | Fairness and drain rate only. |
-| One R routing register serves all three read clients in tn_hif. | An SQE beat that tn_sqf cannot take holds R for the others until tn_cmd takes SQEs again. |
-| RAM wrapper address assertions can fire at time zero from some random initial states. | The wrappers have no reset input, so their checks are not disabled before reset takes effect. The suite's seeds do not hit it. |
+PNR_ISSUE
+| The gate-level top-level test is not in place yet. GL_ISSUE | `gl_reset_check` runs on the netlist, but the top-level test needs a driver of its own in Icarus, because Verilator takes data into flops on a gated clock after the ungated flops have changed. |
+| A doorbell on another queue gets its SQE while the buffer write channel is held, but its command is not dispatched until the channel moves again (`dispatch_under_write_hold`, a listed failing test). | tn_cmd dispatches in order, and the write chunks of a 128 KiB command ahead of it wait for tn_dma, whose chunk table stays full while buffer writes are held. |
+| The cross-unit invariants are proved by bounded checks, except the MSI-X-after-CQE rule of tn_irq and the reserve bound, which hold at every depth. | The tag-life argument joins unit proofs of depth 10 to 16 and holds to 10 cycles, which does not reach a back-end completion or a data move. `dv/formal/README.rst` gives each depth and what it covers. |
+| A CQE's SQHD covering its own entry rests on a pipeline margin of one cycle. | The fetch-done reaches the queue table two cycles after the last beat and tn_cq reads the head at least two cycles after it takes the completion. A checker bound into every top-level test asserts the rule. |
+| One CQ drains one parked entry per pipeline round trip (about 7 cycles). | Drain rate only. Drain-ready CQs take turns. |
 | Entries reserved but not yet read when fetch stops (shutdown, reset) are dropped. | They are recovered only by the next controller clear. |
 | An Abort slot armed for more than 32,768 fetches can close early. | The fetch sequence number is 16 bits. |
-| Cancel-one on the back-end port is never sent. | An aborted command lets its dispatched chunks finish. |
+| An Abort matches a command only at decode or before its next chunk, so a command whose chunks are all at the back end is not aborted and the slot closes as not aborted. | Abort is best effort. A cancel-one is sent only for a command that still had chunks to dispatch. |
 | A coalescing timer can fire up to 512 ticks late with a very small COAL_TICK and a stalled host. | Stamps are 9 bits. |
-| qreqn_i must be high when reset ends. | A low qreqn_i at reset release is taken as a request and denied. |
+| Two mutant proofs are not eqy or mcy runs: m07 uses Yosys equivalence passes at the `TN_SMALL` sizes, and m08 and m30 a SymbiYosys miter under the read channel rules. | eqy cuts at every matched flop, and the m07 fault is masked by a second flop (the partition of `irq_valid_o` fails there). eqy takes no assumptions, which m08 and m30 need. |
+| The read beat buffers of tn_hif take 55 register-file macros (32 KiB for tn_dma alone). | Data reads must cover 1,000 cycles of host latency at full rate with R never held, so tn_dma's buffer holds all 64 reads of 16 beats. |

@@ -22,7 +22,7 @@ NETLIST = $(RESULTS)/1_2_yosys.v
 STDCELL_V = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 port_msb = $$(sed -n 's/^ *[a-z]*put \[\([0-9]*\):0\] $(1);/\1/p' $(NETLIST))
 
-.PHONY: synth sta pnr gl_reset_check clean
+.PHONY: synth sta pnr gl_reset_check gl_test clean
 
 # Full-size netlist, its slow-corner timing and its reset from unknown state
 synth:
@@ -62,15 +62,21 @@ pnr-%:
 	jq -e -s '.[0].detailedroute__route__net > 0 and .[0].detailedroute__route__drc_errors == 0 and .[1].finish__timing__setup__ws >= 0 and .[1].finish__timing__hold__ws >= 0' \
 	  $$LOGS/5_2_route.json $$LOGS/6_report.json > /dev/null
 
-# Reset of the synthesized netlist from unknown state, in Icarus
-gl_reset_check:
+# Gate-level simulations of the synthesized netlist, in Icarus
+# gl_reset_check releases reset from unknown state, and gl_test takes one
+# Write and one Read through bring-up, queue creation and MSI-X.
+# gl_test starts every macro at zero, see the README.
+GL_TESTS = gl_reset_check gl_test
+gl_test: GL_DEFINES = -DTN_MACRO_ZERO
+
+$(GL_TESTS):
 	mkdir -p $(BUILD)/gl
-	iverilog -g2012 -o $(BUILD)/gl/gl_reset_check.vvp -s gl_reset_check \
+	iverilog -g2012 -o $(BUILD)/gl/$@.vvp -s $@ -I$(SYN_DIR) $(GL_DEFINES) \
 	  -DBE_DESC_MSB=$(call port_msb,be_desc_o) -DBE_RSP_MSB=$(call port_msb,be_rsp_i) \
-	  -DBE_CANCEL_MSB=$(call port_msb,be_cancel_o) $(SYN_DIR)/gl_reset_check.sv $(NETLIST) \
+	  -DBE_CANCEL_MSB=$(call port_msb,be_cancel_o) $(SYN_DIR)/$@.sv $(NETLIST) \
 	  $(SYN_DIR)/models/*.v $(STDCELL_V)/*RVT*.v $(STDCELL_V)/empty.v
-	set -o pipefail; vvp -n $(BUILD)/gl/gl_reset_check.vvp | tee $(BUILD)/gl/gl_reset_check.log
-	grep -q '^PASS gl_reset_check' $(BUILD)/gl/gl_reset_check.log
+	set -o pipefail; vvp -n $(BUILD)/gl/$@.vvp | tee $(BUILD)/gl/$@.log
+	grep -q '^PASS $@' $(BUILD)/gl/$@.log
 
 clean:
 	rm -rf $(BUILD)

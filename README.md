@@ -82,7 +82,9 @@ Outside CI, `make model` runs the Murphi models (Debian package `rumur`),
 `make synth` synthesizes and times the whole design on ASAP7 (about 30
 minutes) and checks its reset from X in Icarus, `make -C syn synth-<unit>`
 synthesizes and times one unit alone, and `make pnr` runs the OpenROAD flow
-unit by unit (see `syn/README.rst`).
+unit by unit (see `syn/README.rst`) After `make synth`, `make -C syn gl_test` runs one Write
+and one Read through the synthesized netlist in Icarus Verilog, from
+bring-up and queue creation to the MSI-X message.
 
 ## Measured results
 

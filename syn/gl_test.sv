@@ -44,6 +44,7 @@ module gl_axi_mem #(
   logic [255:0] mem[WORDS];
   int cycle = 0;
   int burst_errors = 0;
+  int unknown_addresses = 0;
   int outside_reads = 0;
   int outside_writes = 0;
   logic [ADDR_W-1:0] outside_addr;
@@ -78,6 +79,10 @@ module gl_axi_mem #(
 
   function automatic logic [255:0] read_word(input logic [ADDR_W-1:0] addr);
     int index;
+    if ($isunknown(addr)) begin
+      unknown_addresses++;
+      return 'x;
+    end
     index = word_index(addr);
     if (index < 0) begin
       outside_reads++;
@@ -90,6 +95,10 @@ module gl_axi_mem #(
                             input logic [31:0] strobe);
     int index;
     int lane;
+    if ($isunknown(addr)) begin
+      unknown_addresses++;
+      return;
+    end
     index = word_index(addr);
     if (index >= 0) begin
       for (int byte_index = 0; byte_index < 32; byte_index++) begin
@@ -547,6 +556,13 @@ module gl_test;
     bar_write(14'h1004 + 14'(8 * qid), 32'(cq_head[qid]));
   endtask
 
+  // Fails on a host or buffer burst whose address has unknown bits
+  task automatic check_addresses();
+    if (u_host.unknown_addresses != 0 || u_buf.unknown_addresses != 0)
+      fail($sformatf("%0d host and %0d buffer beats with an unknown address",
+                     u_host.unknown_addresses, u_buf.unknown_addresses));
+  endtask
+
   // Waits for the next MSI-X message and checks its address and data
   task automatic expect_message();
     int waited;
@@ -615,6 +631,7 @@ module gl_test;
     end
     run_command(1, make_sqe(8'h01, 16'h0021, 32'h1, WRITE_PAGE, TEST_LBA[31:0], TEST_LBA[63:32],
                             32'(TEST_BLOCKS - 1)));
+    check_addresses();
     expect_message();
     if (backend_writes != 1) fail($sformatf("%0d back-end write descriptors", backend_writes));
     for (int word = 0; word < 128; word++) begin
@@ -626,6 +643,7 @@ module gl_test;
     // Read of the same blocks into another page
     run_command(1, make_sqe(8'h02, 16'h0022, 32'h1, READ_PAGE, TEST_LBA[31:0], TEST_LBA[63:32],
                             32'(TEST_BLOCKS - 1)));
+    check_addresses();
     expect_message();
     if (backend_reads != 1) fail($sformatf("%0d back-end read descriptors", backend_reads));
     for (int word = 0; word < 128; word++) begin

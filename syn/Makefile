@@ -65,7 +65,8 @@ pnr-%:
 # Gate-level simulations of the synthesized netlist, in Icarus
 # gl_reset_check releases reset from unknown state, and gl_test takes one
 # Write and one Read through bring-up, queue creation and MSI-X.
-# gl_test starts every macro at zero, see the README.
+# gl_test starts every macro at zero, because with unknown macro contents
+# the clock-gate enables of most units stay unknown after reset.
 GL_TESTS = gl_reset_check gl_test
 gl_test: GL_DEFINES = -DTN_MACRO_ZERO
 

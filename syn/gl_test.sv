@@ -2,7 +2,7 @@
 `timescale 1ns / 1ps
 
 // AXI4 memory slave with a fixed response latency
-// Every process in these testbenches drives its inputs at the falling edge
+// Every process in this testbench drives its inputs at the falling edge
 // and samples 0.1 ns later, so each handshake it records is the one the
 // next rising edge will take. Writes outside the window are not stored but
 // kept for inspection, because that is where MSI-X messages land.

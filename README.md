@@ -82,9 +82,9 @@ Outside CI, `make model` runs the Murphi models (Debian package `rumur`),
 `make synth` synthesizes and times the whole design on ASAP7 (about 30
 minutes) and checks its reset from X in Icarus, `make -C syn synth-<unit>`
 synthesizes and times one unit alone, and `make pnr` runs the OpenROAD flow
-unit by unit (see `syn/README.rst`) After `make synth`, `make -C syn gl_test` runs one Write
-and one Read through the synthesized netlist in Icarus Verilog, from
-bring-up and queue creation to the MSI-X message.
+unit by unit (see `syn/README.rst`). After `make synth`, `make -C syn
+gl_test` runs one Write and one Read through the synthesized netlist in
+Icarus Verilog, from bring-up and queue creation to the MSI-X message.
 
 ## Measured results
 
@@ -98,10 +98,10 @@ uniform from 200 to 1,000 cycles in every top-level test.
 | cycles per command, 512-byte random reads over 64 queues | 38.3 | 40 | `test` (perf_rand_512) |
 | doorbell to SQE read request, awake | 13 cycles | 20 | `test` (db_latency, db_latency_busy, db_latency_under_write) |
 | back-end response to CQE write | 10 cycles | 16 | `test` (cpl_latency) |
-| fetch, PRP, DMA clock enables at 20,000 4 KiB reads/s | 0.07%, 0.04%, 0.72% | 2% | `test` (low_rate_power) |
+| fetch, PRP, DMA clock enables at 20,000 4 KiB reads/s | 0.07%, 0.04%, 0.73% | 2% | `test` (low_rate_power) |
 | doorbell to a quiesced instance to SQE read | 22 cycles | 48 | `test` (qchan_wake_latency) |
-| RTL line and branch coverage | 97.4%, 96.5% | 90% | `coverage` |
-| cover points hit | 25 of 30 | all | `coverage` |
+| RTL line and branch coverage | 97.9%, 96.6% | 90% | `coverage` |
+| cover points hit | 35 of 35 | all | `coverage` |
 | worst setup slack, slow corner, before placement | +176.1 ps, no failing endpoint | 0 | `synth` |
 | cells, area (macros included) | 311,565, 94,629 um2 | | `synth` |
 | control outputs unknown after reset from X | 0 of 200 cycles | 0 | `synth` (gl_reset_check) |
@@ -115,14 +115,20 @@ Layout runs each unit alone from one `config.mk` and one SDC (`make pnr`,
 one `pnr-<unit>` target a unit). The setup and hold figures are the worst
 over the WC and BC corners.
 
-LAYOUT_TABLE
+| unit | cells | area (um2) | routed nets | DRC | setup WNS | hold WNS | make target |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| tn_arb | 3,881 | 377 | 4,022 | 0 | +211.0 ps | +3.8 ps | `pnr` (pnr-arb) |
+| tn_ctl | 3,129 | 336 | 3,043 | 0 | +510.2 ps | +2.2 ps | `pnr` (pnr-ctl) |
+| tn_pwr | 716 | 77 | 654 | 0 | +156.8 ps | +2.1 ps | `pnr` (pnr-pwr) |
+
+The other nine units have not been laid out yet (see the known issues).
 
 ## Known issues
 
 | issue | reason |
 | --- | --- |
-PNR_ISSUE
-| The gate-level top-level test is not in place yet. GL_ISSUE | `gl_reset_check` runs on the netlist, but the top-level test needs a driver of its own in Icarus, because Verilator takes data into flops on a gated clock after the ungated flops have changed. |
+| `make pnr` has passed for tn_arb, tn_ctl and tn_pwr only. | The other units were not run on the final RTL in this release's time. With a hold margin of 0 ps, tn_arb and tn_pwr ended with -1.4 and -1.6 ps of hold slack after routing, and with 20 ps the hold repair of tn_pwr, tn_ctl and tn_regs hit the flow's buffer limit, so the margin is 5 ps. tn_cmd (63,000 cells) and tn_qtab (58,000) are past the 40,000 cells that route in a working session. |
+| The gate-level top-level test (`make -C syn gl_test`) does not pass. | On the current netlist the clock-gate enables of tn_cmd and tn_dma become unknown during the host reads of the Write and the run stops at the watchdog. On an earlier netlist the Write completed with its CQE and MSI-X, and then buffer write addresses had unknown bits. Whether the unknowns come from the design (a flop without reset) or from the zero-delay simulation of gated clocks is not known yet. |
 | A doorbell on another queue gets its SQE while the buffer write channel is held, but its command is not dispatched until the channel moves again (`dispatch_under_write_hold`, a listed failing test). | tn_cmd dispatches in order, and the write chunks of a 128 KiB command ahead of it wait for tn_dma, whose chunk table stays full while buffer writes are held. |
 | The cross-unit invariants are proved by bounded checks, except the MSI-X-after-CQE rule of tn_irq and the reserve bound, which hold at every depth. | The tag-life argument joins unit proofs of depth 10 to 16 and holds to 10 cycles, which does not reach a back-end completion or a data move. `dv/formal/README.rst` gives each depth and what it covers. |
 | A CQE's SQHD covering its own entry rests on a pipeline margin of one cycle. | The fetch-done reaches the queue table two cycles after the last beat and tn_cq reads the head at least two cycles after it takes the completion. A checker bound into every top-level test asserts the rule. |

@@ -8,7 +8,7 @@ VLT      := $(RTL)/lint/verilator.vlt
 JOBS     ?= $(shell nproc)
 SHELL    := /bin/bash
 
-.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top model formal coverage mutants synth pnr clean
+.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top model formal coverage mutants synth gl_test pnr clean
 
 all: lint test elab
 
@@ -73,6 +73,9 @@ mutants:
 
 synth:
 	$(MAKE) -C syn synth BUILD=$(BUILD)/synth
+
+gl_test:
+	$(MAKE) -C syn gl_test BUILD=$(BUILD)/synth
 
 pnr:
 	$(MAKE) -C syn pnr BUILD=$(BUILD)/pnr

@@ -22,7 +22,7 @@ NETLIST = $(RESULTS)/1_2_yosys.v
 STDCELL_V = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 port_msb = $$(sed -n 's/^ *[a-z]*put \[\([0-9]*\):0\] $(1);/\1/p' $(NETLIST))
 
-.PHONY: synth sta pnr gl_reset_check gl_test clean
+.PHONY: synth sta pnr gl_reset_check gl_test gl_cells clean
 
 # Full-size netlist, its slow-corner timing and its reset from unknown state
 synth:
@@ -65,17 +65,32 @@ pnr-%:
 # Gate-level simulations of the synthesized netlist, in Icarus
 # gl_reset_check releases reset from unknown state, and gl_test takes one
 # Write and one Read through bring-up, queue creation and MSI-X.
-# gl_test starts every macro at zero, because with unknown macro contents
-# the clock-gate enables of most units stay unknown after reset.
+# gl_test starts every flop without reset at GL_FLOP_INIT (0 or 1), because
+# datapath flops that the design writes before it reads still turn the
+# synthesized adder and mux cones unknown while they are unknown. The value
+# goes into a copy of the cell models, in the UDP of the flops without reset,
+# in every file that defines that UDP.
 GL_TESTS = gl_reset_check gl_test
-gl_test: GL_DEFINES = -DTN_MACRO_ZERO
+GL_FLOP_INIT ?= 0
+GL_CELLS = $(STDCELL_V)
+gl_test: GL_CELLS = $(BUILD)/gl/cells
+gl_test: gl_cells
+
+gl_cells:
+	mkdir -p $(BUILD)/gl/cells
+	for file in $(STDCELL_V)/*RVT*.v; do \
+	  sed "/^primitive altos_dff /,/^\ttable/s/^\tinput v, clk, d, xcr;/&\n\tinitial q = 1'b$(GL_FLOP_INIT);/" \
+	    $$file > $(BUILD)/gl/cells/$$(basename $$file); \
+	done
+	cd $(BUILD)/gl/cells && test "$$(grep -c '^primitive altos_dff ' *.v)" = \
+	  "$$(grep -c "^.initial q = 1'b$(GL_FLOP_INIT);" *.v)"
 
 $(GL_TESTS):
 	mkdir -p $(BUILD)/gl
-	iverilog -g2012 -o $(BUILD)/gl/$@.vvp -s $@ -I$(SYN_DIR) $(GL_DEFINES) \
+	iverilog -g2012 -o $(BUILD)/gl/$@.vvp -s $@ -I$(SYN_DIR) \
 	  -DBE_DESC_MSB=$(call port_msb,be_desc_o) -DBE_RSP_MSB=$(call port_msb,be_rsp_i) \
 	  -DBE_CANCEL_MSB=$(call port_msb,be_cancel_o) $(SYN_DIR)/$@.sv $(NETLIST) \
-	  $(SYN_DIR)/models/*.v $(STDCELL_V)/*RVT*.v $(STDCELL_V)/empty.v
+	  $(SYN_DIR)/models/*.v $(GL_CELLS)/*RVT*.v $(STDCELL_V)/empty.v
 	set -o pipefail; vvp -n $(BUILD)/gl/$@.vvp | tee $(BUILD)/gl/$@.log
 	grep -q '^PASS $@' $(BUILD)/gl/$@.log
 

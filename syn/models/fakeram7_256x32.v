@@ -10,10 +10,6 @@ module fakeram7_256x32 (
 );
   reg [31:0] mem[0:255];
 
-`ifdef TN_MACRO_ZERO
-  initial for (int row = 0; row <= 255; row++) mem[row] = '0;
-`endif
-
   always @(posedge clk) begin
     if (ce_in) begin
       if (we_in) mem[addr_in] <= wd_in;

@@ -10,10 +10,6 @@ module fakeram7_64x256 (
 );
   reg [255:0] mem[0:63];
 
-`ifdef TN_MACRO_ZERO
-  initial for (int row = 0; row <= 63; row++) mem[row] = '0;
-`endif
-
   always @(posedge clk) begin
     if (ce_in) begin
       if (we_in) mem[addr_in] <= wd_in;

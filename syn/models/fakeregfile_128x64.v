@@ -13,10 +13,6 @@ module fakeregfile_128x64 (
 );
   reg [63:0] mem[0:127];
 
-`ifdef TN_MACRO_ZERO
-  initial for (int row = 0; row <= 127; row++) mem[row] = '0;
-`endif
-
   always @(posedge wclk) begin
     if (wen_in) mem[waddr_in] <= (wdata_in & wmask_in) | (mem[waddr_in] & ~wmask_in);
   end

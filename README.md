@@ -82,9 +82,9 @@ Outside CI, `make model` runs the Murphi models (Debian package `rumur`),
 `make synth` synthesizes and times the whole design on ASAP7 (about 30
 minutes) and checks its reset from X in Icarus, `make -C syn synth-<unit>`
 synthesizes and times one unit alone, and `make pnr` runs the OpenROAD flow
-unit by unit (see `syn/README.rst`). After `make synth`, `make -C syn
-gl_test` runs one Write and one Read through the synthesized netlist in
-Icarus Verilog, from bring-up and queue creation to the MSI-X message.
+unit by unit (see `syn/README.rst`). After `make synth`, `make gl_test`
+runs one Write and one Read through the synthesized netlist in Icarus
+Verilog, from bring-up and queue creation to the MSI-X message.
 
 ## Measured results
 
@@ -105,6 +105,7 @@ uniform from 200 to 1,000 cycles in every top-level test.
 | worst setup slack, slow corner, before placement | +176.1 ps, no failing endpoint | 0 | `synth` |
 | cells, area (macros included) | 311,565, 94,629 um2 | | `synth` |
 | control outputs unknown after reset from X | 0 of 200 cycles | 0 | `synth` (gl_reset_check) |
+| gate-level Write and Read with CQEs and MSI-X | pass, 883 cycles | pass | `gl_test` |
 | mutants killed or proved equivalent | 30 of 30 (26 killed, 4 proved), none waived | 30 | `mutants` |
 
 The payload figures count payload beats per clock cycle over the middle of
@@ -129,7 +130,7 @@ The other eight units have not been laid out yet (see the known issues).
 | issue | reason |
 | --- | --- |
 | `make pnr` has passed for tn_arb, tn_ctl, tn_pwr and tn_regs only. | The other units have not been run yet. With a hold margin of 0 ps, tn_arb and tn_pwr ended with -1.4 and -1.6 ps of hold slack after routing, and with 20 ps the hold repair of tn_pwr, tn_ctl and tn_regs hit the flow's buffer limit, so the margin is 5 ps. tn_cmd (63,000 cells) and tn_qtab (58,000) are past the 40,000 cells that route in a working session. |
-| The gate-level top-level test (`make -C syn gl_test`) does not pass. | On the current netlist the clock-gate enables of tn_cmd and tn_dma become unknown during the host reads of the Write and the run stops at the watchdog. On an earlier netlist the Write completed with its CQE and MSI-X, and then buffer write addresses had unknown bits. Whether the unknowns come from the design (a flop without reset) or from the zero-delay simulation of gated clocks is not known yet. |
+| The gate-level top-level test (`make gl_test`) starts every flop without reset at 0 (or 1), not unknown. | With those flops unknown, the synthesized cone of the DMA read planner's offset turns unknown at its first load although the RTL selects a known value, and the unknowns reach the clock-gate enables. The RTL never reads those flops before writing them, and the test passes from 0 and from 1 alike (Synthesis and layout, Gate-level top-level test). The reset from unknown state is checked by `gl_reset_check`. |
 | A doorbell on another queue gets its SQE while the buffer write channel is held, but its command is not dispatched until the channel moves again (`dispatch_under_write_hold`, a listed failing test). | tn_cmd dispatches in order, and the write chunks of a 128 KiB command ahead of it wait for tn_dma, whose chunk table stays full while buffer writes are held. |
 | The cross-unit invariants are proved by bounded checks, except the MSI-X-after-CQE rule of tn_irq and the reserve bound, which hold at every depth. | The tag-life argument joins unit proofs of depth 10 to 16 and holds to 10 cycles, which does not reach a back-end completion or a data move. `dv/formal/README.rst` gives each depth and what it covers. |
 | A CQE's SQHD covering its own entry rests on a pipeline margin of one cycle. | The fetch-done reaches the queue table two cycles after the last beat and tn_cq reads the head at least two cycles after it takes the completion. A checker bound into every top-level test asserts the rule. |

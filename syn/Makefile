@@ -56,11 +56,8 @@ pnr: $(addprefix pnr-,$(UNITS))
 pnr-%:
 	mkdir -p $(BUILD)
 	$(ORFS) TN_UNIT=$* finish
-	LOGS=$(BUILD)/logs/asap7/tn_$*/base; \
-	jq -r --arg unit $* -s '"\($$unit): nets \(.[0].detailedroute__route__net), DRC \(.[0].detailedroute__route__drc_errors), setup WNS \(.[1].finish__timing__setup__ws), hold WNS \(.[1].finish__timing__hold__ws), cells \(.[1].finish__design__instance__count), area \(.[1].finish__design__instance__area)"' \
-	  $$LOGS/5_2_route.json $$LOGS/6_report.json | tee $(BUILD)/pnr-$*.txt; \
-	jq -e -s '.[0].detailedroute__route__net > 0 and .[0].detailedroute__route__drc_errors == 0 and .[1].finish__timing__setup__ws >= 0 and .[1].finish__timing__hold__ws >= 0' \
-	  $$LOGS/5_2_route.json $$LOGS/6_report.json > /dev/null
+	$(ORFS) TN_UNIT=$* run RUN_SCRIPT=$(SYN_DIR)/pnr_corners.tcl RUN_LOG_NAME_STEM=7_corners > /dev/null
+	set -o pipefail; $(SYN_DIR)/pnr_summary.sh $* $(BUILD)/logs/asap7/tn_$*/base | tee $(BUILD)/pnr-$*.txt
 
 # Gate-level simulations of the synthesized netlist, in Icarus
 # gl_reset_check releases reset from unknown state, and gl_test takes one

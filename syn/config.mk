@@ -11,8 +11,10 @@ f_words = $(if $(1),$(shell sed -e 's/^-F[[:space:]]*/-F:/' $(1)))
 f_path = $(if $(filter /%,$(2)),$(2),$(abspath $(dir $(1))$(2)))
 expand_f = $(foreach word,$(call f_words,$(1)),$(if $(filter -F:%,$(word)),$(call expand_f,$(call f_path,$(1),$(patsubst -F:%,%,$(word)))),$(if $(filter +incdir+%,$(word)),,$(call f_path,$(1),$(word)))))
 
-# TN_UNIT names one unit (dma, say) to lay it out alone.
+# TN_UNIT names one unit (dma, say) to lay it out alone. TN_SMALL=1 builds
+# the reduced sizes of the package, for units too large to lay out at full size.
 TN_UNIT ?=
+TN_SMALL ?=
 ifneq ($(TN_UNIT),)
   UNIT_FILES = $(call expand_f,$(RTL_DIR)/lib/lib.f) $(call expand_f,$(RTL_DIR)/$(TN_UNIT)/$(TN_UNIT).f)
 endif
@@ -21,7 +23,7 @@ export PLATFORM = asap7
 export DESIGN_NAME = $(if $(TN_UNIT),tn_$(TN_UNIT),tn_top)
 export VERILOG_FILES = $(if $(TN_UNIT),$(UNIT_FILES),$(call expand_f,$(TN_TOP_F)))
 export VERILOG_INCLUDE_DIRS = $(RTL_DIR)/include
-export VERILOG_DEFINES = -D TN_ASAP7
+export VERILOG_DEFINES = -D TN_ASAP7 $(if $(TN_SMALL),-D TN_SMALL)
 export SDC_FILE = $(SYN_DIR)/tn_top.sdc
 
 # Synthesis

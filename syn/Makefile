@@ -50,13 +50,17 @@ sta:
 # same configuration and SDC. Paths between units are timed by synth.
 UNITS ?= regs ctl pwr qtab arb sqf cmd prp dma hif cq irq
 
+# tn_qtab keeps 58,000 cells at full size, most of them per-queue state, so
+# it is laid out at the reduced sizes of the package (4 queues, 17,000 cells).
+SMALL_UNITS ?= qtab
+
 pnr: $(addprefix pnr-,$(UNITS))
 	cat $(BUILD)/pnr-*.txt
 
 pnr-%:
 	mkdir -p $(BUILD)
-	$(ORFS) TN_UNIT=$* finish
-	$(ORFS) TN_UNIT=$* run RUN_SCRIPT=$(SYN_DIR)/pnr_corners.tcl RUN_LOG_NAME_STEM=7_corners > /dev/null
+	$(ORFS) TN_UNIT=$* $(if $(filter $*,$(SMALL_UNITS)),TN_SMALL=1) finish
+	$(ORFS) TN_UNIT=$* $(if $(filter $*,$(SMALL_UNITS)),TN_SMALL=1) run RUN_SCRIPT=$(SYN_DIR)/pnr_corners.tcl RUN_LOG_NAME_STEM=7_corners > /dev/null
 	set -o pipefail; $(SYN_DIR)/pnr_summary.sh $* $(BUILD)/logs/asap7/tn_$*/base | tee $(BUILD)/pnr-$*.txt
 
 # Gate-level simulations of the synthesized netlist, in Icarus

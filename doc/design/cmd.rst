@@ -20,6 +20,7 @@ Module             Contents
 ``tn_cmd_mbox``    Firmware registers: namespace table and admin mailbox
 ``tn_cmd_prep``    Dispatch queue, context read and job building
 ``tn_cmd_disp``    Chunk sequencer
+``tn_cmd_direct``  Direct path for Flush and Write Zeroes
 ``tn_cmd_slots``   Slot free list
 ``tn_cmd_resp``    Back-end responses, data-mover events, slot records
 ``tn_cmd_prog``    Per-tag progress RAM and completion requests
@@ -48,8 +49,11 @@ Decode is a pipeline that takes one SQE a cycle:
 5. The command is routed.
 
 A command that fails a check, or matches an armed Abort slot, completes at
-once. A good I/O command enters the dispatch queue, which has one place per
-tag, so decode never waits for dispatch. Create I/O SQ and Create I/O CQ
+once. A good Flush or Write Zeroes goes to the direct queue of
+``tn_cmd_direct`` while that queue has room. Every other good I/O command,
+and a Flush or Write Zeroes that finds the direct queue full, enters the
+dispatch queue, which has one place per tag, so decode never waits for
+dispatch. Create I/O SQ and Create I/O CQ
 send a qop request and complete with the status tn_qtab returns. Other
 admin commands go to the mailbox queue and raise ``evt_admin_cmd_o``.
 
@@ -95,6 +99,53 @@ A descriptor or ``dgo`` from the sequencer is only presented once tn_dma
 has taken the chunk's dmac, so tn_dma never sees a move for a slot it does
 not know yet. The sequencer therefore sends a read chunk every two cycles
 when nothing stalls, which is far above what the data path needs.
+
+Direct path
+^^^^^^^^^^^
+
+The sequencer works through its jobs in order, and a write chunk waits at
+dmac while the tn_dma chunk table is full. That happens whenever the buffer
+write channel stalls, because the table then holds 16 chunks that cannot
+finish. A Flush or Write Zeroes needs no PRP record, slot or data move, so
+we send it from its own queue instead. For example, with 128 KiB writes in
+flight and buffer writes held for thousands of cycles, a Flush rung on
+another SQ reaches the back end a few cycles after its SQE arrives.
+
+The direct queue is an 8-entry flop FIFO. Decode writes the whole command
+into it (tag, SQID, CID, sequence number, namespace, SLBA, NLB and FUA), so
+the path never reads the context RAM. The head's Abort match is registered
+as in the sequencer, and a new head waits one cycle for it. The head then
+sends SET with a total of one and, in the cycle SET is taken, loads its
+descriptor register. A head that matches an Abort slot sends SET with a
+total of zero and Command Abort Requested, and pulses its hit in the same
+cycle, so it completes from the progress pipeline like an abort found by the
+sequencer. The path sends at most one command every two cycles.
+
+The decode stage offers a Flush or Write Zeroes to the direct queue only
+while the queue has room. When it is full the command enters the dispatch
+queue and runs through the sequencer as before, which is slower but never
+makes decode wait. Once decode has offered a command to the dispatch queue
+it keeps it there until taken. Flushes and Write Zeroes can therefore reach
+the back end ahead of data commands fetched earlier, and ahead of each other
+when some take the dispatch queue. The interface specification orders no
+back-end work between commands, and a command's own descriptors never pass
+each other because each of these commands has one.
+
+The three senders share the ports in front of them:
+
+=====================  ======================================================
+Port                   Order
+=====================  ======================================================
+Progress (dispatch)    The sequencer first, the direct path in its gaps
+Back-end descriptor    Filled write slots first, then the sequencer and the
+                       direct path in turns, the choice held while the
+                       winner waits
+Abort hit              The sequencer, then the direct path, then decode
+=====================  ======================================================
+
+Read and data commands still go through the one sequencer, because the PRP
+records of all commands arrive in one order from tn_prp. A read fetched
+behind a stalled write therefore still waits for the buffer write channel.
 
 Responses and progress
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -228,8 +279,9 @@ instead of starting the host move, and a filled write slot is freed instead
 of sent, both with 0/06h Internal Error. Commands still waiting to dispatch
 stay queued until the controller clear. ``idle_o`` is high when no
 descriptor is at the back end, no move is with tn_dma, nothing is waiting in
-an output register or the response and progress stages, and the sequencer
-is not part way through dropping PRP records. It does not wait for the
+an output register (the direct path's included) or the response and
+progress stages, and the sequencer is not part way through dropping PRP
+records. It does not wait for the
 queued commands, which the next clear drops.
 
 Firmware registers
@@ -265,6 +317,7 @@ Memory                 Size                   Use
 =====================  =====================  ================================
 Command context        1,024 x 512, 1R1W      SQE by tag
 Dispatch queue         1,024 x 44, 1R1W       Good I/O commands in order
+Direct queue           8 x 140, flops         Flush and Write Zeroes
 Progress               1,024 x 51, 1R1W       Chunk counts, status, sequence
 Slot records           128 x 108, 1R1W        Chunk fields for write and DSM
                                               descriptors and for events

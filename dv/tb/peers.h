@@ -215,7 +215,8 @@ class Backend {
   unsigned slot_count = 128;
   unsigned lat_min = 20, lat_max = 300;
   double bp = 0.0;
-  bool hold_rsp = false;  // hold every response back, used to load the design
+  bool hold_rsp = false;   // hold every response back, used to load the design
+  bool hold_desc = false;  // descriptor ready low while set
   std::set<std::pair<unsigned, uint64_t>> media_err;
   std::function<void(const BeDesc&)> on_desc;
   std::function<void(const BeDesc&, unsigned status)> on_rsp;
@@ -293,7 +294,7 @@ class Backend {
 
   void post_edge(uint64_t now) {
     Vtn_top* t = top;
-    ready_desc_ = !chance(bp);
+    ready_desc_ = !chance(bp) && !hold_desc;
     ready_cancel_ = !chance(bp);
     t->be_desc_ready_i = ready_desc_;
     t->be_cancel_ready_i = ready_cancel_;

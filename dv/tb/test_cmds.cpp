@@ -90,6 +90,39 @@ TB_TEST(wz_flush_descriptor) {
   co_await env.drain();
 }
 
+// Flushes and Write Zeroes rung while the back end holds its descriptor ready
+// low, next to a write on another SQ. The first ones fill the direct queue and
+// the rest take the dispatch queue. Every one is sent once, and the zeroed
+// blocks read back as zeroes.
+TB_TEST(direct_queue_full) {
+  if (!co_await bringup(env, 2, 64)) co_return;
+  env.be.hold_desc = true;
+  auto write = env.submit(2, env.make_rw(true, 1, 1u << 16, 63));
+  std::vector<CmdP> cmds, zeroed;
+  for (unsigned i = 0; i < 30; i++) {
+    CmdP c;
+    if (i % 3 == 2) {
+      c = env.make_write_zeroes(1, 4096 * i, urand(0, 63));
+      zeroed.push_back(c);
+    } else {
+      c = env.make_flush(i % 4 == 0 ? 0xffffffffu : 1 + (i & 1));
+    }
+    cmds.push_back(env.submit(1, c));
+  }
+  co_await cycles(3000);
+  for (auto& c : cmds) TB_CHECK(!c->done, "CID %u completed while descriptors were held", c->cid);
+  env.be.hold_desc = false;
+
+  for (auto& c : cmds) co_await env.wait_done(c);
+  co_await env.wait_done(write);
+  check_one_desc(cmds);
+  for (auto& z : zeroed) {
+    auto r = env.submit(1, env.make_rw(false, 1, (uint64_t)z->dw[10], z->dw[12] & 0xffff));
+    co_await env.wait_done(r);
+  }
+  co_await env.drain();
+}
+
 // Get Log Page of a given length, moved to the host in several requests
 static CmdP log_page(Env& env, unsigned lid, size_t len, unsigned offset) {
   auto c = env.new_cmd(0x02);

@@ -5,6 +5,7 @@ tn_cmd_dec.sv
 tn_cmd_mbox.sv
 tn_cmd_prep.sv
 tn_cmd_disp.sv
+tn_cmd_direct.sv
 tn_cmd_prog.sv
 tn_cmd_resp.sv
 tn_cmd.sv

@@ -95,6 +95,8 @@ module tn_cmd
   logic dec_busy;
   logic dq_valid, dq_ready;
   dq_ent_t dq;
+  logic direct_valid, direct_ready;
+  direct_ent_t direct;
   logic mb_valid, mb_ready;
   tag_t mb_tag;
   logic dec_cpl_valid, dec_cpl_ready;
@@ -140,10 +142,21 @@ module tn_cmd
   be_desc_t disp_desc;
   logic disp_dgo_valid, disp_dgo_ready;
   slot_t disp_dgo;
-  logic disp_op_valid, disp_op_ready;
+  logic disp_op_valid;
   prog_op_t disp_op;
   logic disp_hit_valid;
   abort_hit_t disp_hit;
+
+  // Direct path
+  logic direct_busy, direct_idle;
+  logic direct_op_valid, direct_op_ready;
+  prog_op_t direct_op;
+  logic direct_desc_valid, direct_desc_ready;
+  be_desc_t direct_desc;
+  logic direct_hit_valid, direct_hit_ready;
+  abort_hit_t direct_hit;
+  logic dispatch_op_valid, dispatch_op_ready;
+  prog_op_t dispatch_op;
 
   // Progress and responses
   logic prog_busy;
@@ -239,6 +252,9 @@ module tn_cmd
       .dq_valid_o     (dq_valid),
       .dq_ready_i     (dq_ready),
       .dq_o           (dq),
+      .direct_valid_o (direct_valid),
+      .direct_ready_i (direct_ready),
+      .direct_o       (direct),
       .mb_valid_o     (mb_valid),
       .mb_ready_i     (mb_ready),
       .mb_tag_o       (mb_tag),
@@ -361,7 +377,7 @@ module tn_cmd
       .dgo_ready_i     (disp_dgo_ready),
       .dgo_o           (disp_dgo),
       .op_valid_o      (disp_op_valid),
-      .op_ready_i      (disp_op_ready),
+      .op_ready_i      (dispatch_op_ready),
       .op_o            (disp_op),
       .fail_valid_i    (fail_valid),
       .fail_tag_i      (fail_tag),
@@ -379,6 +395,35 @@ module tn_cmd
       .idle_o          (disp_idle)
   );
 
+  tn_cmd_direct u_direct (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clr_i        (clr_i),
+      .dispatch_en_i(dispatch_en_i),
+      .cmd_valid_i  (direct_valid),
+      .cmd_ready_o  (direct_ready),
+      .cmd_i        (direct),
+      .op_valid_o   (direct_op_valid),
+      .op_ready_i   (direct_op_ready),
+      .op_o         (direct_op),
+      .desc_valid_o (direct_desc_valid),
+      .desc_ready_i (direct_desc_ready),
+      .desc_o       (direct_desc),
+      .abort_slots_i(abort_slots_i),
+      .abort_open_i (abort_open),
+      .hit_valid_o  (direct_hit_valid),
+      .hit_ready_i  (direct_hit_ready),
+      .hit_o        (direct_hit),
+      .busy_o       (direct_busy),
+      .idle_o       (direct_idle)
+  );
+
+  // The sequencer's operations go first. The direct path leaves at most
+  // every other cycle, so the sequencer gets the gaps in between.
+  assign dispatch_op_valid = disp_op_valid || direct_op_valid;
+  assign dispatch_op = disp_op_valid ? disp_op : direct_op;
+  assign direct_op_ready = dispatch_op_ready && !disp_op_valid;
+
   // ------------------------------------------------------------------
   // Progress and responses
   // ------------------------------------------------------------------
@@ -390,9 +435,9 @@ module tn_cmd
       .op_a_valid_i(resp_op_valid),
       .op_a_ready_o(resp_op_ready),
       .op_a_i      (resp_op),
-      .op_b_valid_i(disp_op_valid),
-      .op_b_ready_o(disp_op_ready),
-      .op_b_i      (disp_op),
+      .op_b_valid_i(dispatch_op_valid),
+      .op_b_ready_o(dispatch_op_ready),
+      .op_b_i      (dispatch_op),
       .cpl_valid_o (prog_cpl_valid),
       .cpl_ready_i (prog_cpl_ready),
       .cpl_o       (prog_cpl),
@@ -494,15 +539,39 @@ module tn_cmd
     end
   end
 
-  // Filled write slots go to the back end first because they hold buffer space
-  logic desc_locked_q, desc_lock_disp_q;
-  logic desc_pick_disp;
+  // Filled write slots go to the back end first because they hold buffer
+  // space. The sequencer and the direct path then take turns.
+  logic [2:0] desc_req, desc_grant, desc_lock_q;
+  logic desc_locked_q, desc_direct_last_q;
 
-  assign desc_pick_disp = desc_locked_q ? desc_lock_disp_q : !resp_desc_valid;
-  assign be_desc_valid_o = desc_pick_disp ? disp_desc_valid : resp_desc_valid;
-  assign be_desc_o = desc_pick_disp ? disp_desc : resp_desc;
-  assign disp_desc_ready = desc_pick_disp && be_desc_ready_i;
-  assign resp_desc_ready = !desc_pick_disp && be_desc_ready_i;
+  assign desc_req = {direct_desc_valid, disp_desc_valid, resp_desc_valid};
+
+  always_comb begin
+    desc_grant = '0;
+    if (desc_locked_q) begin
+      desc_grant = desc_lock_q;
+    end else if (resp_desc_valid) begin
+      desc_grant = 3'b001;
+    end else if (disp_desc_valid && (!direct_desc_valid || desc_direct_last_q)) begin
+      desc_grant = 3'b010;
+    end else if (direct_desc_valid) begin
+      desc_grant = 3'b100;
+    end
+  end
+
+  always_comb begin
+    be_desc_o = resp_desc;
+    if (desc_grant[1]) begin
+      be_desc_o = disp_desc;
+    end else if (desc_grant[2]) begin
+      be_desc_o = direct_desc;
+    end
+  end
+
+  assign be_desc_valid_o   = ((desc_grant & desc_req) != '0);
+  assign resp_desc_ready   = desc_grant[0] && be_desc_ready_i;
+  assign disp_desc_ready   = desc_grant[1] && be_desc_ready_i;
+  assign direct_desc_ready = desc_grant[2] && be_desc_ready_i;
 
   // Slot-to-host moves
   logic dgo_locked_q, dgo_lock_disp_q;
@@ -516,20 +585,25 @@ module tn_cmd
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      desc_locked_q    <= 1'b0;
-      desc_lock_disp_q <= 1'b0;
-      dgo_locked_q     <= 1'b0;
-      dgo_lock_disp_q  <= 1'b0;
+      desc_locked_q      <= 1'b0;
+      desc_lock_q        <= '0;
+      desc_direct_last_q <= 1'b0;
+      dgo_locked_q       <= 1'b0;
+      dgo_lock_disp_q    <= 1'b0;
     end else if (clr_i) begin
-      desc_locked_q    <= 1'b0;
-      desc_lock_disp_q <= 1'b0;
-      dgo_locked_q     <= 1'b0;
-      dgo_lock_disp_q  <= 1'b0;
+      desc_locked_q      <= 1'b0;
+      desc_lock_q        <= '0;
+      desc_direct_last_q <= 1'b0;
+      dgo_locked_q       <= 1'b0;
+      dgo_lock_disp_q    <= 1'b0;
     end else begin
-      desc_locked_q    <= be_desc_valid_o && !be_desc_ready_i;
-      desc_lock_disp_q <= desc_pick_disp;
-      dgo_locked_q     <= dgo_valid_o && !dgo_ready_i;
-      dgo_lock_disp_q  <= dgo_pick_disp;
+      desc_locked_q <= be_desc_valid_o && !be_desc_ready_i;
+      desc_lock_q   <= desc_grant;
+      if (be_desc_valid_o && be_desc_ready_i) begin
+        desc_direct_last_q <= desc_grant[2];
+      end
+      dgo_locked_q    <= dgo_valid_o && !dgo_ready_i;
+      dgo_lock_disp_q <= dgo_pick_disp;
     end
   end
 
@@ -543,9 +617,11 @@ module tn_cmd
     end
   end
 
-  assign abort_hit_valid_o = disp_hit_valid || dec_hit_valid;
-  assign abort_hit_o = disp_hit_valid ? disp_hit : dec_hit;
-  assign dec_hit_ready = !disp_hit_valid;
+  // The sequencer's hit is a pulse that cannot wait, so it goes first
+  assign abort_hit_valid_o = disp_hit_valid || direct_hit_valid || dec_hit_valid;
+  assign abort_hit_o = disp_hit_valid ? disp_hit : (direct_hit_valid ? direct_hit : dec_hit);
+  assign direct_hit_ready = !disp_hit_valid;
+  assign dec_hit_ready = !disp_hit_valid && !direct_hit_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -597,11 +673,11 @@ module tn_cmd
     end
   end
 
-  assign busy_o = !run_q || dec_busy || mbox_busy || prep_busy || disp_busy || prog_busy
-      || resp_busy || slot_closing;
+  assign busy_o = !run_q || dec_busy || mbox_busy || prep_busy || disp_busy || direct_busy
+      || prog_busy || resp_busy || slot_closing;
 
-  assign idle_o = (be_out_q == '0) && (dma_out_q == '0) && disp_idle && !resp_busy && !prog_busy
-      && !cpl_valid_o && !prp_valid_o && !qop_valid_o;
+  assign idle_o = (be_out_q == '0) && (dma_out_q == '0) && disp_idle && direct_idle && !resp_busy
+      && !prog_busy && !cpl_valid_o && !prp_valid_o && !qop_valid_o;
 
   // Checks
   `TN_ASSERT_HANDSHAKE(CmdCplStable, cpl_valid_o, cpl_ready_i, cpl_o, clk_i, rst_ni && !clr_i)
@@ -614,6 +690,9 @@ module tn_cmd
   `TN_ASSERT_HANDSHAKE(CmdSkipStable, prp_skip_valid_o, prp_skip_ready_i, prp_skip_o, clk_i,
                        rst_ni && !clr_i)
   `TN_ASSERT_ONEHOT0(CmdCplGrantOneHot, cpl_grant, clk_i, rst_ni)
+  `TN_ASSERT_ONEHOT0(CmdDescGrantOneHot, desc_grant, clk_i, rst_ni)
+  `TN_ASSERT_IMPL(CmdDescLockHeld, desc_locked_q, (desc_lock_q & desc_req) != '0, clk_i, rst_ni)
+  `TN_ASSERT(CmdOneDispatchHit, !(disp_hit_valid && direct_hit_valid), clk_i, rst_ni)
   `TN_ASSERT_IMPL(CmdBeRspExpected, be_rsp_valid_i, be_out_q != '0, clk_i, rst_ni)
   `TN_ASSERT_IMPL(CmdDevtExpected, devt_valid_i, dma_out_q != '0, clk_i, rst_ni)
   `TN_ASSERT(CmdBeOutInRange, be_out_q <= (TAG_W + 1)'(NUM_TAGS), clk_i, rst_ni)

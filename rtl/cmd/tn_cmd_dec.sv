@@ -3,9 +3,10 @@
 // Every fetched SQE is checked in a five-stage pipeline that accepts one
 // entry a cycle: opcode, fields and namespace first, then the 64-bit LBA
 // range over three stages. The last stage routes the command: a failed or
-// aborted I/O command completes at once, a good one enters the dispatch
-// queue, Create I/O SQ/CQ run through tn_qtab, and other admin commands go
-// to the firmware mailbox.
+// aborted I/O command completes at once, a good Flush or Write Zeroes goes to
+// the direct queue while it has room, any other good one enters the dispatch
+// queue, Create I/O SQ/CQ run through tn_qtab, and other admin commands go to
+// the firmware mailbox.
 module tn_cmd_dec
   import tn_pkg::*;
   import tn_cmd_pkg::*;
@@ -30,6 +31,9 @@ module tn_cmd_dec
     output logic                          dq_valid_o,
     input  logic                          dq_ready_i,
     output dq_ent_t                       dq_o,
+    output logic                          direct_valid_o,
+    input  logic                          direct_ready_i,
+    output direct_ent_t                   direct_o,
     output logic                          mb_valid_o,
     input  logic                          mb_ready_i,
     output tag_t                          mb_tag_o,
@@ -52,6 +56,14 @@ module tn_cmd_dec
     ROUTE_MB     = 2'd2
   } route_e;
 
+  // Fields that only the direct path sends on
+  typedef struct packed {
+    cid_t        cid;
+    logic [63:0] slba;
+    logic [15:0] nlb;
+    logic        fua;
+  } direct_fields_t;
+
   typedef struct packed {
     tag_t        tag;
     qid_t        sqid;
@@ -65,6 +77,7 @@ module tn_cmd_dec
     logic [31:0] cdw10;
     logic [31:0] cdw11;
     logic [15:0] nlb;
+    logic        fua;
   } s1_t;
 
   typedef struct packed {
@@ -83,6 +96,7 @@ module tn_cmd_dec
     logic [63:0]            size;
     logic [ABORT_SLOTS-1:0] match;
     qop_req_t               qop;
+    direct_fields_t         direct;
   } s2_t;
 
   typedef struct packed {
@@ -101,6 +115,7 @@ module tn_cmd_dec
     logic [31:0]            size_hi;
     logic [ABORT_SLOTS-1:0] match;
     qop_req_t               qop;
+    direct_fields_t         direct;
   } s3_t;
 
   typedef struct packed {
@@ -115,6 +130,7 @@ module tn_cmd_dec
     status_t                status;
     logic [ABORT_SLOTS-1:0] match;
     qop_req_t               qop;
+    direct_fields_t         direct;
   } s4_t;
 
   localparam status_t ST_OPCODE = '{
@@ -151,13 +167,6 @@ module tn_cmd_dec
       crd: 2'd0,
       sct: SCT_GENERIC,
       sc: SC_LBA_OUT_OF_RANGE
-  };
-  localparam status_t ST_ABORT = '{
-      dnr: 1'b0,
-      more: 1'b0,
-      crd: 2'd0,
-      sct: SCT_GENERIC,
-      sc: SC_ABORT_REQUESTED
   };
   localparam status_t ST_QID = '{
       dnr: 1'b1,
@@ -236,6 +245,7 @@ module tn_cmd_dec
       s1_q.cdw10 <= sqe_i.sqe[351:320];
       s1_q.cdw11 <= sqe_i.sqe[383:352];
       s1_q.nlb   <= sqe_i.sqe[399:384];
+      s1_q.fua   <= sqe_i.sqe[414];
       s2_q       <= s2_d;
       s3_q       <= s3_d;
       s4_q       <= s4_d;
@@ -329,12 +339,9 @@ module tn_cmd_dec
   end
 
   // Only I/O commands fetched before the slot was armed can match
-  always_comb begin
-    for (int unsigned s = 0; s < ABORT_SLOTS; s++) begin
-      match[s] = !admin && abort_open_i[s] && (abort_slots_i[s].sqid == s1_q.sqid)
-          && (abort_slots_i[s].cid == s1_q.cid) && seq_before(s1_q.seq, abort_slots_i[s].seq);
-    end
-  end
+  assign match = abort_match(
+      abort_slots_i, abort_open_i, s1_q.sqid, s1_q.cid, s1_q.seq
+  ) & {ABORT_SLOTS{!admin}};
 
   always_comb begin
     s2_d.tag = s1_q.tag;
@@ -359,6 +366,12 @@ module tn_cmd_dec
     s2_d.qop.vector = vec_t'(cq_field);
     s2_d.qop.ien = create_cq && s1_q.cdw11[1];
     s2_d.qop.prio = prio_e'(s1_q.cdw11[2:1]);
+    s2_d.direct = '{
+        cid: s1_q.cid,
+        slba: {s1_q.cdw11, s1_q.cdw10},
+        nlb: s1_q.nlb,
+        fua: s1_q.fua
+    };
   end
 
   // ------------------------------------------------------------------
@@ -380,6 +393,7 @@ module tn_cmd_dec
     s3_d.size_hi = s2_q.size[63:32];
     s3_d.match = s2_q.match;
     s3_d.qop = s2_q.qop;
+    s3_d.direct = s2_q.direct;
   end
 
   // ------------------------------------------------------------------
@@ -403,6 +417,7 @@ module tn_cmd_dec
     s4_d.status = (status_is_ok(s3_q.status) && out_of_range) ? ST_RANGE : s3_q.status;
     s4_d.match = s3_q.match;
     s4_d.qop = s3_q.qop;
+    s4_d.direct = s3_q.direct;
   end
 
   // ------------------------------------------------------------------
@@ -410,27 +425,21 @@ module tn_cmd_dec
   // ------------------------------------------------------------------
   logic aborted;
   logic [ABORT_SLOTS-1:0] hit_vec;
-  logic [$bits(abort_hit_t)-1:0] hit_index;
   status_t final_status;
   logic to_cpl;
   logic qop_sent_q, qop_done_q;
   status_t qop_status_q;
   logic hit_sent_q;
+  logic good_io;
+  logic no_data;
+  logic direct_pick;
+  logic dq_waits_q;
   logic fire;
 
   // The match was taken two cycles ago and is not qualified again here, so
   // the route and the status stay fixed while the output waits.
   assign hit_vec = s4_q.match;
   assign aborted = (s4_q.route == ROUTE_IO) && (hit_vec != '0);
-
-  always_comb begin
-    hit_index = '0;
-    for (int s = ABORT_SLOTS - 1; s >= 0; s--) begin
-      if (hit_vec[s]) begin
-        hit_index = s[$bits(abort_hit_t)-1:0];
-      end
-    end
-  end
 
   always_comb begin
     final_status = s4_q.status;
@@ -458,7 +467,13 @@ module tn_cmd_dec
           seq: s4_q.seq
       };
 
-  assign dq_valid_o = s4_valid_q && (s4_q.route == ROUTE_IO) && status_is_ok(final_status);
+  // A Flush or Write Zeroes that finds the direct queue full takes the
+  // dispatch queue, so decode never waits. Once offered there it stays, to
+  // keep the dq handshake stable.
+  assign good_io = s4_valid_q && (s4_q.route == ROUTE_IO) && status_is_ok(final_status);
+  assign no_data = (s4_q.kind == K_FLUSH) || (s4_q.kind == K_WZ);
+  assign direct_pick = no_data && direct_ready_i && !dq_waits_q;
+  assign dq_valid_o = good_io && !direct_pick;
   assign dq_o = '{
           tag: s4_q.tag,
           kind: s4_q.kind,
@@ -467,6 +482,20 @@ module tn_cmd_dec
           bs4k: s4_q.bs4k,
           sqid: s4_q.sqid,
           seq: s4_q.seq
+      };
+
+  assign direct_valid_o = good_io && direct_pick;
+  assign direct_o = '{
+          tag: s4_q.tag,
+          kind: s4_q.kind,
+          ns: s4_q.ns,
+          all_ns: s4_q.all_ns,
+          sqid: s4_q.sqid,
+          cid: s4_q.direct.cid,
+          seq: s4_q.seq,
+          slba: s4_q.direct.slba,
+          nlb: s4_q.direct.nlb,
+          fua: s4_q.direct.fua
       };
 
   assign mb_valid_o = s4_valid_q && (s4_q.route == ROUTE_MB);
@@ -478,7 +507,7 @@ module tn_cmd_dec
   assign qop_o = s4_q.qop;
 
   assign fire = (cpl_valid_o && cpl_ready_i) || (dq_valid_o && dq_ready_i)
-      || (mb_valid_o && mb_ready_i);
+      || (direct_valid_o && direct_ready_i) || (mb_valid_o && mb_ready_i);
   assign advance = !s4_valid_q || fire;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -486,16 +515,22 @@ module tn_cmd_dec
       qop_sent_q <= 1'b0;
       qop_done_q <= 1'b0;
       hit_sent_q <= 1'b0;
+      dq_waits_q <= 1'b0;
     end else if (clr_i) begin
       qop_sent_q <= 1'b0;
       qop_done_q <= 1'b0;
       hit_sent_q <= 1'b0;
+      dq_waits_q <= 1'b0;
     end else begin
       if (fire) begin
         qop_sent_q <= 1'b0;
         qop_done_q <= 1'b0;
         hit_sent_q <= 1'b0;
+        dq_waits_q <= 1'b0;
       end else begin
+        if (dq_valid_o) begin
+          dq_waits_q <= 1'b1;
+        end
         if (hit_valid_o && hit_ready_i) begin
           hit_sent_q <= 1'b1;
         end
@@ -516,18 +551,25 @@ module tn_cmd_dec
   end
 
   assign hit_valid_o = s4_valid_q && aborted && !hit_sent_q;
-  assign hit_o.slot = hit_index;
+  assign hit_o = first_hit(hit_vec);
 
   assign busy_o = s1_valid_q || s2_valid_q || s3_valid_q || s4_valid_q;
 
   // Checks
+  logic [4:0] routes;
+
+  assign routes = {cpl_valid_o, dq_valid_o, direct_valid_o, mb_valid_o, qop_valid_o};
+
   `TN_ASSERT_HANDSHAKE(DecCplStable, cpl_valid_o, cpl_ready_i, cpl_o, clk_i, rst_ni && !clr_i)
   `TN_ASSERT_HANDSHAKE(DecDqStable, dq_valid_o, dq_ready_i, dq_o, clk_i, rst_ni && !clr_i)
   `TN_ASSERT_HANDSHAKE(DecMbStable, mb_valid_o, mb_ready_i, mb_tag_o, clk_i, rst_ni && !clr_i)
   `TN_ASSERT_HANDSHAKE(DecQopStable, qop_valid_o, qop_ready_i, qop_o, clk_i, rst_ni && !clr_i)
   `TN_ASSERT_HANDSHAKE(DecHitStable, hit_valid_o, hit_ready_i, hit_o, clk_i, rst_ni && !clr_i)
   `TN_ASSERT_IMPL(DecQopRspExpected, qop_rsp_valid_i, qop_sent_q && !qop_done_q, clk_i, rst_ni)
-  `TN_ASSERT_ONEHOT0(DecOneRoute, {cpl_valid_o, dq_valid_o, mb_valid_o, qop_valid_o}, clk_i, rst_ni)
+  `TN_ASSERT_HANDSHAKE(DecDirectStable, direct_valid_o, direct_ready_i, direct_o, clk_i,
+                       rst_ni && !clr_i)
+  `TN_ASSERT_ONEHOT0(DecOneRoute, routes, clk_i, rst_ni)
+  `TN_COVER(DecNoDataQueued, dq_valid_o && dq_ready_i && no_data, clk_i, rst_ni)
   `TN_ASSERT_IMPL(DecMailboxAdminOnly, mb_valid_o, s4_q.tag < TAG_W'(ADMIN_TAGS), clk_i, rst_ni)
 
 endmodule

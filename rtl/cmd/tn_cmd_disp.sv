@@ -76,21 +76,12 @@ module tn_cmd_disp
     C_STOP  = 3'd5
   } cstate_e;
 
-  localparam status_t ST_ABORT = '{
-      dnr: 1'b0,
-      more: 1'b0,
-      crd: 2'd0,
-      sct: SCT_GENERIC,
-      sc: SC_ABORT_REQUESTED
-  };
-
   cstate_e state_q, state_d;
   chunk_t chunk_q;
   logic   failed_q;
   status_t stop_status_q, stop_status_d;
   logic [ABORT_SLOTS-1:0] match_q, match_now;
   logic hit_any;
-  logic [$bits(abort_hit_t)-1:0] hit_index;
 
   logic io_job;
   logic data_job;
@@ -115,6 +106,7 @@ module tn_cmd_disp
   logic [15:0] chunk_offset;
   logic [16:0] lba_low;
   logic [63:0] chunk_lba;
+  logic [63:0] job_slba;
   logic [15:0] chunk_nlb;
   slot_kind_e slot_kind;
   logic chunk_h2c;
@@ -129,13 +121,9 @@ module tn_cmd_disp
   // ------------------------------------------------------------------
   // Abort match, registered from the job at the head
   // ------------------------------------------------------------------
-  always_comb begin
-    for (int unsigned s = 0; s < ABORT_SLOTS; s++) begin
-      match_now[s] = job_valid_i && io_job && abort_open_i[s]
-          && (abort_slots_i[s].sqid == job_i.sqid) && (abort_slots_i[s].cid == job_i.cid)
-          && seq_before(job_i.seq, abort_slots_i[s].seq);
-    end
-  end
+  assign match_now = abort_match(
+      abort_slots_i, abort_open_i, job_i.sqid, job_i.cid, job_i.seq
+  ) & {ABORT_SLOTS{job_valid_i && io_job}};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -147,17 +135,8 @@ module tn_cmd_disp
     end
   end
 
-  assign hit_any   = ((match_q & abort_open_i) != '0);
+  assign hit_any = ((match_q & abort_open_i) != '0);
   assign abort_now = hit_any && !failed_q;
-
-  always_comb begin
-    hit_index = '0;
-    for (int s = ABORT_SLOTS - 1; s >= 0; s--) begin
-      if (match_q[s] && abort_open_i[s]) begin
-        hit_index = s[$bits(abort_hit_t)-1:0];
-      end
-    end
-  end
 
   // ------------------------------------------------------------------
   // Chunk fields
@@ -166,6 +145,7 @@ module tn_cmd_disp
   assign chunk_offset = job_i.bs4k ? 16'(chunk_q) : {4'd0, chunk_q, 3'd0};
   assign lba_low = {1'b0, job_i.slba_lo} + {1'b0, chunk_offset};
   assign chunk_lba = {lba_low[16] ? job_i.slba_hi_inc : job_i.slba_hi, lba_low[15:0]};
+  assign job_slba = {job_i.slba_hi, job_i.slba_lo};
 
   always_comb begin
     if (job_i.kind == K_DSM) begin
@@ -329,7 +309,7 @@ module tn_cmd_disp
   assign prp_skip_o = job_i.tag;
   assign xdone_o = '{tag: job_i.tag, error: 1'b1};
   assign hit_valid_o = hit_pulse;
-  assign hit_o.slot = hit_index;
+  assign hit_o = first_hit(match_q & abort_open_i);
 
   // Cancel-one follows the command's last descriptor from this sequencer,
   // and the trimming STOP waits for it, so the tag cannot be reused first.
@@ -395,30 +375,9 @@ module tn_cmd_disp
         nlb: chunk_nlb,
         fua: job_i.fua
     };
-    if (job_i.kind == K_FLUSH) begin
-      desc_d = '{
-          tag: job_i.tag,
-          chunk: '0,
-          slot: '0,
-          op: BE_FLUSH,
-          all_ns: job_i.all_ns,
-          ns: job_i.ns,
-          lba: '0,
-          nlb: '0,
-          fua: 1'b0
-      };
-    end else if (job_i.kind == K_WZ) begin
-      desc_d = '{
-          tag: job_i.tag,
-          chunk: '0,
-          slot: '0,
-          op: BE_WRITE_ZEROES,
-          all_ns: 1'b0,
-          ns: job_i.ns,
-          lba: {job_i.slba_hi, job_i.slba_lo},
-          nlb: job_i.nlb,
-          fua: job_i.fua
-      };
+    if (no_data_job) begin
+      desc_d = no_data_desc(job_i.tag, job_i.kind, job_i.all_ns, job_i.ns, job_slba, job_i.nlb,
+                            job_i.fua);
     end
   end
 

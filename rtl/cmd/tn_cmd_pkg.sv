@@ -4,9 +4,18 @@ package tn_cmd_pkg;
 
   localparam int unsigned XFER_MAX = 4;
   localparam int unsigned JOB_DEPTH = 4;
+  localparam int unsigned DIRECT_DEPTH = 8;
   localparam int unsigned SLOT_IDX_W = (NUM_SLOTS > 1) ? $clog2(NUM_SLOTS) : 1;
   localparam int unsigned ADMIN_IDX_W = (ADMIN_TAGS > 1) ? $clog2(ADMIN_TAGS) : 1;
   localparam int unsigned TOTAL_W = CHUNK_W + 1;
+
+  localparam status_t ST_ABORT = '{
+      dnr: 1'b0,
+      more: 1'b0,
+      crd: 2'd0,
+      sct: SCT_GENERIC,
+      sc: SC_ABORT_REQUESTED
+  };
 
   typedef enum logic [2:0] {
     K_READ  = 3'd0,
@@ -33,6 +42,20 @@ package tn_cmd_pkg;
     qid_t  sqid;
     seq_t  seq;
   } dq_ent_t;
+
+  // Flush or Write Zeroes for the direct path, with every field it sends
+  typedef struct packed {
+    tag_t        tag;
+    kind_e       kind;
+    ns_t         ns;
+    logic        all_ns;
+    qid_t        sqid;
+    cid_t        cid;
+    seq_t        seq;
+    logic [63:0] slba;
+    logic [15:0] nlb;
+    logic        fua;
+  } direct_ent_t;
 
   typedef struct packed {
     tag_t    tag;
@@ -114,11 +137,60 @@ package tn_cmd_pkg;
     seq_t     seq;
   } cpl_src_t;
 
+  // Flush and Write Zeroes carry slot 0 and no chunk number
+  function automatic be_desc_t no_data_desc(tag_t tag, kind_e kind, logic all_ns, ns_t ns,
+                                            logic [63:0] slba, logic [15:0] nlb, logic fua);
+    be_desc_t desc;
+    desc = '{
+        tag: tag,
+        chunk: '0,
+        slot: '0,
+        op: BE_FLUSH,
+        all_ns: all_ns,
+        ns: ns,
+        lba: '0,
+        nlb: '0,
+        fua: 1'b0
+    };
+    if (kind == K_WZ) begin
+      desc.op = BE_WRITE_ZEROES;
+      desc.all_ns = 1'b0;
+      desc.lba = slba;
+      desc.nlb = nlb;
+      desc.fua = fua;
+    end
+    return desc;
+  endfunction
+
   // Sequence numbers wrap, so "a before b" is the sign of a - b
   function automatic logic seq_before(seq_t a, seq_t b);
     seq_t diff;
     diff = a - b;
     return diff[SEQ_W-1];
+  endfunction
+
+  // Open Abort slots that name the command and were armed after its fetch
+  function automatic logic [ABORT_SLOTS-1:0] abort_match(abort_slot_t [ABORT_SLOTS-1:0] slots,
+                                                         logic [ABORT_SLOTS-1:0] open, qid_t sqid,
+                                                         cid_t cid, seq_t seq);
+    logic [ABORT_SLOTS-1:0] match;
+    for (int unsigned s = 0; s < ABORT_SLOTS; s++) begin
+      match[s] = open[s] && (slots[s].sqid == sqid) && (slots[s].cid == cid) &&
+          seq_before(seq, slots[s].seq);
+    end
+    return match;
+  endfunction
+
+  // Lowest slot of a hit vector
+  function automatic abort_hit_t first_hit(logic [ABORT_SLOTS-1:0] hits);
+    abort_hit_t hit;
+    hit.slot = '0;
+    for (int s = ABORT_SLOTS - 1; s >= 0; s--) begin
+      if (hits[s]) begin
+        hit.slot = s[$bits(abort_hit_t)-1:0];
+      end
+    end
+    return hit;
   endfunction
 
 endpackage

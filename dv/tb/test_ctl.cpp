@@ -220,6 +220,38 @@ TB_TEST(abort_hit) {
   co_await env.drain();
 }
 
+// Flushes and a Write Zeroes wait in the direct queue while the back end
+// holds its descriptor ready low, and an Abort is armed for a Flush other
+// than the one whose descriptor is presented. It completes with Command
+// Abort Requested and no descriptor, and the others are each sent once.
+// Every Flush names another namespace, so the testbench can tell their
+// descriptors apart.
+TB_TEST(abort_direct) {
+  if (!co_await bringup(env, 1, 64)) co_return;
+  env.be.hold_desc = true;
+  std::vector<CmdP> cmds = {env.make_flush(1), env.make_write_zeroes(1, 4096, 15), env.make_flush(2),
+                            env.make_flush(3), env.make_flush(0xffffffffu)};
+  for (auto& c : cmds) env.submit(1, c);
+  co_await cycles(2000);
+  TB_CHECK(env.top->be_desc_valid_o, "no descriptor presented while descriptors are held");
+  bool second_shown = bits(env.top->be_desc_o, 87, 3) == BE_FLUSH && !bits(env.top->be_desc_o, 86, 1) &&
+                      bits(env.top->be_desc_o, 81, 5) == 1;
+  auto target = second_shown ? cmds[3] : cmds[2];
+  auto a = abort_cmd(env, target);
+  a->exp_dw0 = 0;
+  target->exp_status = ST_ABORT_REQ;
+  env.submit(0, a);
+  co_await cycles(3000);
+  TB_CHECK(!target->done, "the aborted Flush completed before the back end took a descriptor");
+  env.be.hold_desc = false;
+  co_await env.wait_done(a);
+  for (auto& c : cmds) co_await env.wait_done(c);
+  for (auto& c : cmds)
+    TB_CHECK(c->descs == (c == target ? 0u : 1u), "CID %u sent %u descriptors", c->cid, c->descs);
+  TB_CHECK(env.evt_count[EV_ABORT_CLOSED] >= 1, "no Abort slot closed event");
+  co_await env.drain();
+}
+
 TB_TEST(abort_miss) {
   if (!co_await bringup(env, 1, 64)) co_return;
   Traffic t;

@@ -108,8 +108,9 @@ dmac while the tn_dma chunk table is full. That happens whenever the buffer
 write channel stalls, because the table then holds 16 chunks that cannot
 finish. A Flush or Write Zeroes needs no PRP record, slot or data move, so
 we send it from its own queue instead. For example, with 128 KiB writes in
-flight and buffer writes held for thousands of cycles, a Flush rung on
-another SQ reaches the back end a few cycles after its SQE arrives.
+flight and buffer writes held for 5,000 cycles, a Flush rung on another SQ
+reaches the back end 12 cycles after its SQE read has returned (``make
+test``, dispatch_under_write_hold, seeds 1 and 2).
 
 The direct queue is an 8-entry flop FIFO. Decode writes the whole command
 into it (tag, SQID, CID, sequence number, namespace, SLBA, NLB and FUA), so
@@ -123,15 +124,14 @@ sequencer. The path sends at most one command every two cycles.
 
 The decode stage offers a Flush or Write Zeroes to the direct queue only
 while the queue has room. When it is full the command enters the dispatch
-queue and runs through the sequencer as before, which is slower but never
-makes decode wait. Once decode has offered a command to the dispatch queue
+queue and runs through the sequencer like a data command, which is slower
+but never makes decode wait. Once decode has offered a command to the dispatch queue
 it keeps it there until taken. Flushes and Write Zeroes can therefore reach
 the back end ahead of data commands fetched earlier, and ahead of each other
 when some take the dispatch queue. The interface specification orders no
-back-end work between commands, and a command's own descriptors never pass
-each other because each of these commands has one.
+back-end work between commands.
 
-The three senders share the ports in front of them:
+The direct path shares three ports with the other senders:
 
 =====================  ======================================================
 Port                   Order
@@ -143,8 +143,9 @@ Back-end descriptor    Filled write slots first, then the sequencer and the
 Abort hit              The sequencer, then the direct path, then decode
 =====================  ======================================================
 
-Read and data commands still go through the one sequencer, because the PRP
-records of all commands arrive in one order from tn_prp. A read fetched
+Read, Write and Dataset Management commands still go through the one
+sequencer, because the PRP records of all commands arrive in one order from
+tn_prp. A read fetched
 behind a stalled write therefore still waits for the buffer write channel.
 
 Responses and progress

@@ -34,6 +34,12 @@ the back end's until it responds. Dataset management moves its range list
 (16 bytes per range) into one slot and sends one descriptor. Flush and Write
 Zeroes send one descriptor each and use no slot.
 
+The order of descriptors is free across commands. A Flush or Write Zeroes
+can reach the back end ahead of the descriptors of commands fetched before
+it, for example while their write data waits for the buffer. Every write
+that completed before a Flush was fetched has been answered by the back end
+by then, which is all that the NVMe Flush rule asks for.
+
 Response
 ~~~~~~~~
 

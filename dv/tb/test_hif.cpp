@@ -78,9 +78,10 @@ static Task<> sqe_under_write_hold(Env& env, bool dispatch) {
     if (dispatch) {
       uint64_t bound = 20 + host_latency + R_SHARE_MARGIN + DISPATCH_MARGIN;
       bool dispatched = flush->descs > 0;
-      std::printf("FIGURE dispatch_under_write_hold doorbell to descriptor %s%llu cycles, bound %llu\n",
+      std::printf("FIGURE dispatch_under_write_hold doorbell to descriptor %s%llu cycles, bound %llu, "
+                  "%llu after the SQE read returned\n",
                   dispatched ? "" : "more than ", (unsigned long long)(seen - sq.db_cycle),
-                  (unsigned long long)bound);
+                  (unsigned long long)bound, (unsigned long long)(seen - probe->returned));
       TB_CHECK(dispatched && seen - sq.db_cycle <= bound,
                "Flush on SQ 2 not dispatched within %llu cycles of its doorbell while buffer writes were held",
                (unsigned long long)bound);

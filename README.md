@@ -44,7 +44,9 @@ draws almost nothing.
   commands go to firmware through a mailbox with data transfer requests.
 - Read, Write, Flush, Write Zeroes and Dataset Management, checked for
   opcode, namespace (32), LBA range, MDTS (2 MiB), PSDT, fused and PRP
-  offset, and split into 4 KiB chunks on buffer slots.
+  offset, and split into 4 KiB chunks on buffer slots. Flush and Write
+  Zeroes are sent on a path of their own, so data commands that wait for
+  the buffer do not hold them up.
 - 1,024 tags (16 kept for the admin queue), 16 fetches of up to 8 entries
   in flight, 64 host reads of 512 bytes out of order by ID, host writes of
   up to 256 bytes, data, CQE and MSI-X on one write ID in order. Each read
@@ -100,8 +102,8 @@ uniform from 200 to 1,000 cycles in every top-level test.
 | back-end response to CQE write | 10 cycles | 16 | `test` (cpl_latency) |
 | fetch, PRP, DMA clock enables at 20,000 4 KiB reads/s | 0.07%, 0.04%, 0.73% | 2% | `test` (low_rate_power) |
 | doorbell to a quiesced instance to SQE read | 22 cycles | 48 | `test` (qchan_wake_latency) |
-| RTL line and branch coverage | 97.9%, 96.6% | 90% | `coverage` |
-| cover points hit | 35 of 35 | all | `coverage` |
+| RTL line and branch coverage | 97.9%, 96.5% | 90% | `coverage` |
+| cover points hit | 37 of 37 | all | `coverage` |
 | worst setup slack, slow corner, before placement | +176.1 ps, no failing endpoint | 0 | `synth` |
 | cells, area (macros included) | 311,565, 94,629 um2 | | `synth` |
 | control outputs unknown after reset from X | 0 of 200 cycles | 0 | `synth` (gl_reset_check) |

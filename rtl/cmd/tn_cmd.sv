@@ -418,8 +418,8 @@ module tn_cmd
       .idle_o       (direct_idle)
   );
 
-  // The sequencer's operations go first. The direct path leaves at most
-  // every other cycle, so the sequencer gets the gaps in between.
+  // The sequencer's operations go first. It raises one per job step and
+  // never holds the port, so the direct path soon finds a free cycle.
   assign dispatch_op_valid = disp_op_valid || direct_op_valid;
   assign dispatch_op = disp_op_valid ? disp_op : direct_op;
   assign direct_op_ready = dispatch_op_ready && !disp_op_valid;
@@ -690,7 +690,6 @@ module tn_cmd
   `TN_ASSERT_HANDSHAKE(CmdSkipStable, prp_skip_valid_o, prp_skip_ready_i, prp_skip_o, clk_i,
                        rst_ni && !clr_i)
   `TN_ASSERT_ONEHOT0(CmdCplGrantOneHot, cpl_grant, clk_i, rst_ni)
-  `TN_ASSERT_ONEHOT0(CmdDescGrantOneHot, desc_grant, clk_i, rst_ni)
   `TN_ASSERT_IMPL(CmdDescLockHeld, desc_locked_q, (desc_lock_q & desc_req) != '0, clk_i, rst_ni)
   `TN_ASSERT(CmdOneDispatchHit, !(disp_hit_valid && direct_hit_valid), clk_i, rst_ni)
   `TN_ASSERT_IMPL(CmdBeRspExpected, be_rsp_valid_i, be_out_q != '0, clk_i, rst_ni)

@@ -44,7 +44,9 @@ draws almost nothing.
   commands go to firmware through a mailbox with data transfer requests.
 - Read, Write, Flush, Write Zeroes and Dataset Management, checked for
   opcode, namespace (32), LBA range, MDTS (2 MiB), PSDT, fused and PRP
-  offset, and split into 4 KiB chunks on buffer slots.
+  offset, and split into 4 KiB chunks on buffer slots. Flush and Write
+  Zeroes are sent on a path of their own, so data commands that wait for
+  the buffer do not hold them up.
 - 1,024 tags (16 kept for the admin queue), 16 fetches of up to 8 entries
   in flight, 64 host reads of 512 bytes out of order by ID, host writes of
   up to 256 bytes, data, CQE and MSI-X on one write ID in order. Each read
@@ -100,8 +102,8 @@ uniform from 200 to 1,000 cycles in every top-level test.
 | back-end response to CQE write | 10 cycles | 16 | `test` (cpl_latency) |
 | fetch, PRP, DMA clock enables at 20,000 4 KiB reads/s | 0.07%, 0.04%, 0.73% | 2% | `test` (low_rate_power) |
 | doorbell to a quiesced instance to SQE read | 22 cycles | 48 | `test` (qchan_wake_latency) |
-| RTL line and branch coverage | 97.9%, 96.6% | 90% | `coverage` |
-| cover points hit | 35 of 35 | all | `coverage` |
+| RTL line and branch coverage | 97.9%, 96.5% | 90% | `coverage` |
+| cover points hit | 37 of 37 | all | `coverage` |
 | worst setup slack, slow corner, before placement | +176.1 ps, no failing endpoint | 0 | `synth` |
 | cells, area (macros included) | 311,565, 94,629 um2 | | `synth` |
 | control outputs unknown after reset from X | 0 of 200 cycles | 0 | `synth` (gl_reset_check) |
@@ -131,7 +133,7 @@ The other eight units have not been laid out yet (see the known issues).
 | --- | --- |
 | `make pnr` has passed for tn_arb, tn_ctl, tn_pwr and tn_regs only. | The other units have not been run yet. With a hold margin of 0 ps, tn_arb and tn_pwr ended with -1.4 and -1.6 ps of hold slack after routing, and with 20 ps the hold repair of tn_pwr, tn_ctl and tn_regs hit the flow's buffer limit, so the margin is 5 ps. tn_cmd (63,000 cells) and tn_qtab (58,000) are past the 40,000 cells that route in a working session. |
 | The gate-level top-level test (`make gl_test`) starts every flop without reset at 0 (or 1), not unknown. | With those flops unknown, the synthesized cone of the DMA read planner's offset turns unknown at its first load although the RTL selects a known value, and the unknowns reach the clock-gate enables. The RTL never reads those flops before writing them, and the test passes from 0 and from 1 alike (Synthesis and layout, Gate-level top-level test). The reset from unknown state is checked by `gl_reset_check`. |
-| A doorbell on another queue gets its SQE while the buffer write channel is held, but its command is not dispatched until the channel moves again (`dispatch_under_write_hold`, a listed failing test). | tn_cmd dispatches in order, and the write chunks of a 128 KiB command ahead of it wait for tn_dma, whose chunk table stays full while buffer writes are held. |
+| While the buffer write channel is held, a Read or Dataset Management command fetched behind a write still waits for the channel to move. Flush and Write Zeroes pass the stalled write on their own path (`dispatch_under_write_hold`). | PRP records of all data commands come from tn_prp in one order, so the chunk sequencer takes data commands in order, and the write chunks ahead wait for tn_dma, whose chunk table stays full while buffer writes are held. |
 | The cross-unit invariants are proved by bounded checks, except the MSI-X-after-CQE rule of tn_irq and the reserve bound, which hold at every depth. | The tag-life argument joins unit proofs of depth 10 to 16 and holds to 10 cycles, which does not reach a back-end completion or a data move. `dv/formal/README.rst` gives each depth and what it covers. |
 | A CQE's SQHD covering its own entry rests on a pipeline margin of one cycle. | The fetch-done reaches the queue table two cycles after the last beat and tn_cq reads the head at least two cycles after it takes the completion. A checker bound into every top-level test asserts the rule. |
 | One CQ drains one parked entry per pipeline round trip (about 7 cycles). | Drain rate only. Drain-ready CQs take turns. |

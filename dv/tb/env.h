@@ -124,6 +124,7 @@ class Env {
 
   // MSI-X view
   bool msix_masked[NUM_QUEUES];
+  uint32_t msix_data[NUM_QUEUES];  // Message Data the next message must carry
   uint64_t msix_pending_cqe[NUM_QUEUES]{};  // messages owed, one per CQE
   bool msix_held[NUM_QUEUES]{};             // one message owed from a mask
   uint64_t msix_count[NUM_QUEUES]{};
@@ -172,6 +173,7 @@ class Env {
     // Set here because main runs the first reset before the test body starts
     check_reset_ports = n == "reset_ports_quiet";
     for (auto& m : msix_masked) m = true;
+    for (unsigned v = 0; v < NUM_QUEUES; v++) msix_data[v] = 0x1000 + v;
     ref.media_err = &be.media_err;
     be.slot_base = SLOT_BASE;
     host.is_data_addr = [](uint64_t a) { return a >= DATA_REGION && a < DATA_REGION + REGION_SIZE; };
@@ -641,12 +643,15 @@ class Env {
     co_await bar.write(0x2000 + 16 * v, (uint32_t)(MSIX_BASE + 4 * v));
     co_await bar.write(0x2004 + 16 * v, 0);
     co_await bar.write(0x2008 + 16 * v, 0x1000 + v);
+    msix_data[v] = 0x1000 + v;
     if (unmask) co_await bar.write(0x200c + 16 * v, 0);
   }
 
   // Bring up: firmware settings, admin queues, CC.EN and CSTS.RDY
-  Task<bool> enable(unsigned asize = 32, unsigned ams = 0) {
+  Task<bool> enable(unsigned asize = 32, unsigned ams = 0, unsigned iosqes = 6, unsigned iocqes = 4) {
     quiet_from = UINT64_MAX;
+    ref.iosqes = iosqes;
+    ref.iocqes = iocqes;
     HostSq& s = sq[0];
     HostCq& c = cq[0];
     s = HostSq{};
@@ -665,7 +670,7 @@ class Env {
     co_await bar.write(R_ACQ, (uint32_t)c.base);
     co_await bar.write(R_ACQ + 4, (uint32_t)(c.base >> 32));
     co_await setup_msix(0);
-    co_await bar.write(R_CC, 1 | 6 << 16 | 4 << 20 | ams << 11);
+    co_await bar.write(R_CC, 1 | iosqes << 16 | iocqes << 20 | ams << 11);
     uint64_t t0 = now;
     for (;;) {
       uint32_t csts = co_await bar.read(R_CSTS);
@@ -1023,18 +1028,19 @@ class Env {
     uint32_t a = op.addr;
     if (a >= 0x1000 && a < 0x1000 + 8 * NUM_QUEUES) {
       unsigned q = (a - 0x1000) / 8;
+      uint32_t value = op.data & 0xffff;
       if (a & 4) {
         HostCq& h = cq[q];
-        if (h.exists && op.data < h.size && dist(h.head_seen, op.data, h.size) <= dist(h.head_seen, h.ctl_tail, h.size))
-          h.head_seen = op.data;
+        if (h.exists && value < h.size && dist(h.head_seen, value, h.size) <= dist(h.head_seen, h.ctl_tail, h.size))
+          h.head_seen = value;
       } else {
         HostSq& s = sq[q];
-        if (s.exists && op.data < s.size) {
-          if (op.data != s.rung_tail && !s.db_waiting) {
+        if (s.exists && value < s.size) {
+          if (value != s.rung_tail && !s.db_waiting) {
             s.db_cycle = now;
             s.db_waiting = true;
           }
-          s.rung_tail = op.data;
+          s.rung_tail = value;
         }
       }
     } else if (a >= 0x2000 && a < 0x2000 + 16 * NUM_QUEUES && (a & 15) == 12) {
@@ -1048,7 +1054,7 @@ class Env {
     // reused before the CQE of its previous command is seen on the bus.
     // Flushes of one namespace cannot be told apart, so any without a
     // descriptor will do. A DSM is found by its range list in the slot.
-    CmdP c, near;
+    CmdP c, near, weak;
     for (unsigned q = 1; q < NUM_QUEUES && !c; q++)
       for (auto& [cid, x] : sq[q].out) {
         unsigned opc = x->opcode();
@@ -1063,8 +1069,13 @@ class Env {
           if (hit && !near) near = x;
           hit = hit && dsm_matches(*x, d);
         } else {
-          hit = opc != 0x00 && opc != 0x09 && x->dw[1] - 1 == d.ns && d.lba >= x->slba() &&
-                d.lba <= x->slba() + x->nlb();
+          unsigned want = d.op == BE_READ ? 0x02 : d.op == BE_WRITE ? 0x01 : 0x08;
+          hit = opc == want && x->dw[1] - 1 == d.ns && d.lba >= x->slba() && d.lba <= x->slba() + x->nlb();
+          // A command that must fail decode is taken only when no other fits
+          if (hit && fails_decode(*x)) {
+            if (!weak) weak = x;
+            hit = false;
+          }
         }
         if (hit) {
           c = x;
@@ -1074,6 +1085,7 @@ class Env {
     // A DSM whose fields are wrong is still reported against one of its kind
     bool flush_spare = !c && near && d.op == BE_FLUSH;
     if (!c) c = near;
+    if (!c) c = weak;
     if (!c) {
       fail("back-end descriptor op %u tag %u all_ns %u ns %u lba %" PRIu64 " nlb %u matches no outstanding command",
            d.op, d.tag, d.all_ns, d.ns + 1, d.lba, d.nlb);
@@ -1120,6 +1132,13 @@ class Env {
     }
   }
 
+  static bool fails_decode(const Cmd& c) {
+    if (c.any_status) return false;
+    unsigned e = c.exp_status;
+    return e == ST_INVALID_OPCODE || e == ST_INVALID_FIELD || e == ST_INVALID_NS || e == ST_LBA_RANGE ||
+           (e == ST_PRP_OFFSET && !c.list_entry_offset);
+  }
+
   bool dsm_matches(const Cmd& c, const BeDesc& d) const {
     if (d.nlb != (c.dw[10] & 0xff) || d.fua != ((c.dw[11] >> 2) & 1)) return false;
     uint64_t at = SLOT_BASE + 4096ull * d.slot;
@@ -1145,7 +1164,7 @@ class Env {
       unsigned v = (a0 - MSIX_BASE) / 4;
       TB_CHECK(bytes.size() == 4 && (a0 & 3) == 0, "MSI-X write of %zu bytes", bytes.size());
       uint32_t data = host.mem.rd32(a0);
-      TB_CHECK(data == 0x1000 + v, "MSI-X vector %u data %x", v, data);
+      TB_CHECK(data == msix_data[v], "MSI-X vector %u data %x, expected %x", v, data, msix_data[v]);
       TB_CHECK(!msix_masked[v], "MSI-X message for masked vector %u", v);
       TB_CHECK(top->msix_en_i && !top->msix_fmask_i, "MSI-X message while MSI-X is disabled or masked");
       TB_CHECK(msix_pending_cqe[v] > 0 || msix_held[v], "MSI-X message for vector %u with no CQE before it", v);
@@ -1177,6 +1196,7 @@ class Env {
           return;
         }
         Cmd& c = *it->second;
+        data_bytes_[&c]++;
         size_t k = std::find(c.pages.begin(), c.pages.end(), a & ~4095ull) - c.pages.begin();
         int64_t i = (int64_t)(k * 4096 + (a & 4095)) - c.offset;
         if (i < 0 || (size_t)i >= c.len) {
@@ -1229,6 +1249,7 @@ class Env {
     s.last_sqhd = sqhd;
     s.head = sqhd;
     c->status = status & 0x7ff;
+    c->raw_status = status;
     c->dnr = (status >> 14) & 1;
     c->dw0 = dw0;
     c->sqhd = sqhd;
@@ -1324,6 +1345,12 @@ class Env {
     }
   }
 
+  // Host data bytes written for a command so far
+  uint64_t host_bytes_to(const Cmd& c) const {
+    auto it = data_bytes_.find(&c);
+    return it == data_bytes_.end() ? 0 : it->second;
+  }
+
   static double mean(const std::vector<uint64_t>& v) {
     if (v.empty()) return 0;
     double s = 0;
@@ -1344,6 +1371,7 @@ class Env {
   std::map<uint64_t, CmdP> page_owner_;
   std::map<unsigned, CmdP> tag_cmd_;
   std::map<unsigned, uint64_t> rsp_cycle_;
+  std::map<const Cmd*, uint64_t> data_bytes_;
   unsigned abort_free_ = 0xf;
 };
 

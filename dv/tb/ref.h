@@ -55,6 +55,7 @@ struct Cmd {
   bool done = false;
   bool dropped = false;
   unsigned status = 0;
+  unsigned raw_status = 0;  // CQE DW3[31:17] as written
   bool dnr = false;
   uint32_t dw0 = 0;
   unsigned sqhd = 0;
@@ -97,6 +98,7 @@ class Ref {
   RefQueue sq[NUM_QUEUES], cq[NUM_QUEUES];
   std::set<uint64_t> bad_pages;  // host pages whose reads fail
   std::set<std::pair<unsigned, uint64_t>>* media_err = nullptr;
+  unsigned iosqes = 6, iocqes = 4;  // CC fields the queue size check uses
 
   explicit Ref(NsCfg* n) : ns(n) {}
 
@@ -204,7 +206,7 @@ class Ref {
     unsigned pc = c.dw[11] & 1, iv = c.dw[11] >> 16;
     if (c.dw[0] & 0xc300) return ST_INVALID_FIELD;
     if (qid == 0 || qid >= NUM_QUEUES) return ST_INVALID_QID;
-    if (qsize == 0) return ST_INVALID_QSIZE;
+    if (qsize == 0 || iocqes != 4) return ST_INVALID_QSIZE;
     if (!pc || (c.prp1() & 4095)) return ST_INVALID_FIELD;
     if (iv >= NUM_QUEUES) return ST_INVALID_VECTOR;
     if (cq[qid].exists) return ST_INVALID_QID;
@@ -216,7 +218,7 @@ class Ref {
     if (c.dw[0] & 0xc300) return ST_INVALID_FIELD;
     if (qid == 0 || qid >= NUM_QUEUES) return ST_INVALID_QID;
     if (cqid == 0 || cqid >= NUM_QUEUES) return ST_CQ_INVALID;
-    if (qsize == 0) return ST_INVALID_QSIZE;
+    if (qsize == 0 || iosqes != 6) return ST_INVALID_QSIZE;
     if (!pc || (c.prp1() & 4095)) return ST_INVALID_FIELD;
     if (sq[qid].exists) return ST_INVALID_QID;
     if (!cq[cqid].exists) return ST_CQ_INVALID;

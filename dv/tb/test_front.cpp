@@ -217,14 +217,6 @@ TB_TEST(cmd_check_errors) {
   co_await env.drain();
 }
 
-// Reads a queue's doorbell shadow and heads through the queue table
-static Task<std::vector<uint32_t>> queue_words(Env& env, unsigned q) {
-  std::vector<uint32_t> v;
-  for (unsigned f : {QF_DB, QF_ISSUE_HEAD, QF_HEAD}) v.push_back(co_await env.apb.read(f_sq(q, f)));
-  for (unsigned f : {QF_DB, QF_ISSUE_HEAD, QF_HEAD}) v.push_back(co_await env.apb.read(f_cq(q, f)));
-  co_return v;
-}
-
 TB_TEST(invalid_doorbell) {
   if (!co_await bringup(env, 1, 16)) co_return;
   {

@@ -30,7 +30,7 @@ static void check_coalescing(IrqLog& log, unsigned v, const CoalCfg& cfg, const 
   std::vector<std::pair<uint64_t, uint64_t>> want;
   unsigned count = 0;
   uint64_t first = 0;
-  bool no_delay = v == 0 || ((cfg.disabled >> v) & 1) || cfg.time == 0;
+  bool no_delay = v == 0 || (v < 32 && ((cfg.disabled >> v) & 1)) || cfg.time == 0;
   auto timer = [&] {
     want.push_back({first + (uint64_t)(cfg.time - 1) * cfg.tick + 1 - slack,
                     first + (uint64_t)cfg.time * cfg.tick + 130 + slack});
@@ -184,6 +184,78 @@ TB_TEST(msix_sideband_pending) {
   co_await env.bar.write(0x200c + 16, 0);
   seen = co_await messages_in(env, 1, 300);
   TB_CHECK(seen == 1, "vector unmask released %llu messages", (unsigned long long)seen);
+  co_await env.drain();
+}
+
+}  // namespace tb
+
+namespace tb {
+
+// THR and TIME at 255, VEC_CD above the first word, and a controller reset
+// that clears an open timer and the aggregation count
+TB_TEST(coal_limits) {
+  co_await env.fw_init();
+  if (!co_await env.enable()) co_return;
+  co_await env.setup_msix(1);
+  if (!co_await env.create_cq(1, 512, 1)) co_return;
+  if (!co_await env.create_sq(1, 512, 1)) co_return;
+  for (unsigned v : {99u, 100u}) co_await env.setup_msix(v);
+  if (!co_await env.create_pair(2, 64, 99)) co_return;
+  if (!co_await env.create_pair(3, 64, 100)) co_return;
+  co_await cycles(300);
+  auto log = std::make_shared<IrqLog>();
+  watch_irq(env, log);
+
+  // Vector 100 is VEC_CD word 3 bit 4; vector 99 beside it coalesces
+  for (unsigned k = 1; k < 5; k++) co_await env.apb.write(F_VEC_CD + 4 * k, k == 3 ? 1u << 4 : 0);
+  CoalCfg cfg;
+  cfg.thr = 255;
+  cfg.time = 255;
+  cfg.tick = 400;
+  co_await set_coalescing(env, cfg);
+  for (unsigned n : {256u, 300u}) {
+    co_await read_burst(env, 1, n, 8192ull * n);
+    co_await cycles(cfg.time * cfg.tick + 500);
+  }
+  check_coalescing(*log, 1, cfg, "THR 255, TIME 255");
+
+  // Reads of one burst complete up to a host latency apart, so the tick is
+  // long enough that the whole burst lands inside one timer window
+  cfg.time = 2;
+  cfg.tick = 3000;
+  co_await set_coalescing(env, cfg);
+  for (int round = 0; round < 2; round++) {
+    co_await read_burst(env, 2, 5, 1ull << 20 | 64 * round);
+    co_await read_burst(env, 3, 5, 1ull << 21 | 64 * round);
+    co_await cycles(cfg.time * cfg.tick + 500);
+  }
+  CoalCfg at_once = cfg;
+  at_once.time = 0;
+  check_coalescing(*log, 99, cfg, "vector 99, TIME 2");
+  check_coalescing(*log, 100, at_once, "vector 100, VEC_CD set");
+
+  // An open timer and three aggregated CQEs are dropped by a controller reset
+  cfg.thr = 3;
+  cfg.time = 20;
+  cfg.tick = 400;
+  co_await set_coalescing(env, cfg);
+  co_await read_burst(env, 1, 3, 1ull << 22);
+  co_await cycles(200);
+  TB_CHECK(log->msg[1].empty(), "message sent for three CQEs with THR 3");
+  if (!co_await env.disable()) co_return;
+  co_await cycles(cfg.time * cfg.tick + 500);
+  TB_CHECK(log->msg[1].empty(), "message sent after a controller reset for CQEs before it");
+  log->cqe[1].clear();
+  log->msg[1].clear();
+  if (!co_await env.enable()) co_return;
+  if (!co_await env.create_cq(1, 512, 1)) co_return;
+  if (!co_await env.create_sq(1, 512, 1)) co_return;
+  co_await read_burst(env, 1, 3, 1ull << 22 | 512);
+  co_await cycles(cfg.time * cfg.tick + 500);
+  check_coalescing(*log, 1, cfg, "THR 3 after a controller reset");
+  co_await read_burst(env, 1, 9, 1ull << 22 | 1024);
+  co_await cycles(cfg.time * cfg.tick + 500);
+  check_coalescing(*log, 1, cfg, "THR 3, nine CQEs");
   co_await env.drain();
 }
 

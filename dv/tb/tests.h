@@ -52,6 +52,31 @@ inline Task<bool> quiesce(Env& env) {
   co_return env.qc.state == QChan::STOPPED;
 }
 
+// Get Features (Number of Queues) n times through the admin queue
+inline Task<> admin_rounds(Env& env, unsigned n) {
+  for (unsigned i = 0; i < n; i++) {
+    auto c = env.new_cmd(0x0a);
+    c->dw[10] = 0x07;
+    co_await env.run_admin(c);
+  }
+}
+
+// Submits a command and waits until its SQE has been read, so commands
+// submitted this way reach the controller in submission order
+inline Task<> submit_fetched(Env& env, unsigned q, CmdP c) {
+  uint64_t fetched = env.sq[q].fetched;
+  env.submit(q, c);
+  co_await until([&env, q, fetched] { return env.sq[q].fetched > fetched; });
+}
+
+// Doorbell shadow and heads of a queue pair through the queue table
+inline Task<std::vector<uint32_t>> queue_words(Env& env, unsigned q) {
+  std::vector<uint32_t> v;
+  for (unsigned f : {QF_DB, QF_ISSUE_HEAD, QF_HEAD}) v.push_back(co_await env.apb.read(f_sq(q, f)));
+  for (unsigned f : {QF_DB, QF_ISSUE_HEAD, QF_HEAD}) v.push_back(co_await env.apb.read(f_cq(q, f)));
+  co_return v;
+}
+
 // Keeps block ranges of commands in flight apart
 class LbaPool {
  public:

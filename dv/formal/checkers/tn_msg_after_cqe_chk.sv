@@ -24,10 +24,11 @@ module tn_msg_after_cqe_chk
   assign irq_fire = irq_valid_i && irq_ready_i;
   assign msg_fire = hwr_valid_i && hwr_ready_i;
 
+  // The credit is kept through a controller clear, because the PBA is kept
+  // and a message held before the reset is still sent once the vector is
+  // deliverable again.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      credit_q <= '0;
-    end else if (clr_i) begin
       credit_q <= '0;
     end else if (credit_q != '1) begin
       credit_q <= credit_q + CREDIT_W'(irq_fire) - CREDIT_W'(msg_fire && credit_q != '0);

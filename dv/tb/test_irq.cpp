@@ -260,3 +260,39 @@ TB_TEST(coal_limits) {
 }
 
 }  // namespace tb
+
+namespace tb {
+
+// Two CQs on one vector aggregate into one count and one timer
+TB_TEST(coal_shared_vector) {
+  co_await env.fw_init();
+  if (!co_await env.enable()) co_return;
+  co_await env.setup_msix(1);
+  for (unsigned q : {1u, 2u}) {
+    if (!co_await env.create_cq(q, 64, 1)) co_return;
+    if (!co_await env.create_sq(q, 64, q)) co_return;
+  }
+  co_await cycles(300);
+  auto log = std::make_shared<IrqLog>();
+  watch_irq(env, log);
+  CoalCfg cfg;
+  cfg.thr = 3;
+  cfg.time = 20;
+  cfg.tick = 200;
+  co_await set_coalescing(env, cfg);
+  uint64_t lba = 0;
+  for (unsigned n : {2u, 3u, 1u, 5u}) {
+    std::vector<CmdP> cmds;
+    for (unsigned i = 0; i < n; i++)
+      for (unsigned q : {1u, 2u}) {
+        cmds.push_back(env.submit(q, env.make_rw(false, 1, lba, 0)));
+        lba += 8;
+      }
+    for (auto& c : cmds) co_await env.wait_done(c);
+    co_await cycles(cfg.time * cfg.tick + 500);
+  }
+  check_coalescing(*log, 1, cfg, "two CQs on vector 1");
+  co_await env.drain();
+}
+
+}  // namespace tb

@@ -1,4 +1,4 @@
-// Register maps, shutdown notification values and an SQ created on a full CQ
+// Register maps, sequencer states, shutdown notification values and an SQ created on a full CQ
 #include "tests.h"
 
 namespace tb {
@@ -243,6 +243,138 @@ TB_TEST(create_sq_on_full_cq) {
   TB_CHECK(phase & 2, "CQ 1 waiting bit clear while full, PHASE reads %x", phase);
   env.cq[1].reap = true;
   for (auto& c : cmds) co_await env.wait_done(c);
+  co_await env.drain();
+}
+
+static Task<uint32_t> ctl_status(Env& env) {
+  uint32_t v = co_await env.apb.read(F_CTL_STATUS);
+  co_return v;
+}
+
+// Polls CTL_STATUS until it reads want, and fails after a while
+static Task<bool> wait_ctl(Env& env, uint32_t want, const char* what) {
+  uint64_t t0 = env.now;
+  uint32_t got = 0;
+  for (;;) {
+    got = co_await ctl_status(env);
+    if (got == want) co_return true;
+    if (env.now - t0 > 100000) break;
+    co_await cycles(20);
+  }
+  fail("%s: CTL_STATUS reads %x, expected %x", what, got, want);
+  co_return false;
+}
+
+// The sequencer states of the CTL_STATUS table, each acknowledge taken only
+// in its own wait
+TB_TEST(ctl_status_states) {
+  co_await env.fw_init();
+  uint32_t st = co_await ctl_status(env);
+  TB_CHECK(st == 0, "CTL_STATUS reads %x after reset", st);
+  co_await env.apb.write(F_CTL_ACK, 3);
+  co_await cycles(20);
+  st = co_await ctl_status(env);
+  TB_CHECK(st == 0, "CTL_STATUS reads %x after a CTL_ACK while off", st);
+
+  // A bad CC fails the enable, and clearing EN resets it
+  co_await env.bar.write(R_AQA, 31 | 31 << 16);
+  co_await env.bar.write(R_CC, 1 | 6 << 16 | 4 << 20 | 1 << 7);
+  if (!co_await wait_ctl(env, 2, "bad MPS")) co_return;
+  co_await env.bar.write(R_CC, 0);
+  if (!co_await wait_ctl(env, 0, "EN cleared after a failed enable")) co_return;
+
+  if (!co_await env.enable()) co_return;
+  st = co_await ctl_status(env);
+  TB_CHECK(st == 3, "CTL_STATUS reads %x when ready", st);
+  co_await env.apb.write(F_CTL_ACK, 3);
+  co_await cycles(100);
+  st = co_await ctl_status(env);
+  uint32_t csts = co_await env.bar.read(R_CSTS);
+  TB_CHECK(st == 3 && csts == 1, "CTL_ACK while ready: CTL_STATUS %x, CSTS %08x", st, csts);
+
+  // Shutdown quiet waits for CTL_ACK bit 1 and ignores bit 0
+  env.fw_auto_ack_shutdown = false;
+  uint64_t quiet = env.evt_count[EV_SHUTDOWN_QUIET];
+  uint32_t cc = co_await env.bar.read(R_CC);
+  co_await env.bar.write(R_CC, cc | 1u << 14);
+  if (!co_await wait_ctl(env, 5 | 1u << 5, "normal shutdown, idle")) co_return;
+  csts = co_await env.bar.read(R_CSTS);
+  TB_CHECK(((csts >> 2) & 3) == 1, "CSTS %08x while the shutdown waits for its acknowledge", csts);
+  co_await cycles(100);
+  TB_CHECK(env.evt_count[EV_SHUTDOWN_QUIET] == quiet + 1, "%llu shutdown quiet events",
+           (unsigned long long)(env.evt_count[EV_SHUTDOWN_QUIET] - quiet));
+  co_await env.apb.write(F_CTL_ACK, 1);
+  co_await cycles(20);
+  st = co_await ctl_status(env);
+  TB_CHECK(st == (5 | 1u << 5), "CTL_STATUS reads %x after acknowledging a reset during a shutdown", st);
+  co_await env.apb.write(F_CTL_ACK, 2);
+  if (!co_await wait_ctl(env, 6, "shutdown acknowledged")) co_return;
+  csts = co_await env.bar.read(R_CSTS);
+  TB_CHECK(csts == (1u | 2u << 2), "CSTS %08x after the shutdown completed", csts);
+  env.fw_auto_ack_shutdown = true;
+
+  // Reset quiet waits for CTL_ACK bit 0 and ignores bit 1; RDY falls after
+  env.fw_auto_ack_reset = false;
+  cc = co_await env.bar.read(R_CC);
+  co_await env.bar.write(R_CC, cc & ~1u);
+  if (!co_await wait_ctl(env, 9 | 1u << 4, "controller reset, idle")) co_return;
+  csts = co_await env.bar.read(R_CSTS);
+  TB_CHECK(csts & 1, "CSTS %08x before the reset was acknowledged", csts);
+  co_await env.apb.write(F_CTL_ACK, 2);
+  co_await cycles(20);
+  st = co_await ctl_status(env);
+  TB_CHECK(st == (9 | 1u << 4), "CTL_STATUS reads %x after acknowledging a shutdown during a reset", st);
+  co_await env.apb.write(F_CTL_ACK, 1);
+  if (!co_await wait_ctl(env, 0, "reset acknowledged")) co_return;
+  csts = co_await env.bar.read(R_CSTS);
+  TB_CHECK(csts == 0, "CSTS %08x after the reset", csts);
+  env.forget_controller_state(false);
+
+  // An FLR holds FLR_DONE until flr_req_i falls
+  if (!co_await bringup(env, 1, 32)) co_return;
+  env.top->flr_req_i = 1;
+  if (!co_await wait_ctl(env, 9 | 1u << 4, "FLR, idle")) co_return;
+  TB_CHECK(!env.top->flr_done_o, "flr_done_o high before the acknowledge");
+  co_await env.apb.write(F_CTL_ACK, 1);
+  if (!co_await wait_ctl(env, 11, "FLR acknowledged")) co_return;
+  TB_CHECK(env.top->flr_done_o, "flr_done_o low in FLR_DONE");
+  env.forget_controller_state(true);
+  env.top->flr_req_i = 0;
+  if (!co_await wait_ctl(env, 0, "flr_req_i fallen")) co_return;
+  TB_CHECK(!env.top->flr_done_o, "flr_done_o high after flr_req_i fell");
+  env.fw_auto_ack_reset = true;
+  if (!co_await bringup(env, 1, 32)) co_return;
+  Traffic t;
+  t.count = 20;
+  auto tr = start_traffic(env, t);
+  co_await until([tr = tr.get()] { return tr->done == tr->count; });
+  co_await env.drain();
+}
+
+// CTL_FATAL sets CSTS.CFS without stopping the controller, and the next
+// controller reset clears it
+TB_TEST(ctl_fatal_status) {
+  if (!co_await bringup(env, 1, 64)) co_return;
+  Traffic t;
+  t.depth = 8;
+  t.count = 60;
+  auto tr = start_traffic(env, t);
+  co_await cycles(2000);
+  co_await env.apb.write(F_CTL_FATAL, 1);
+  uint32_t csts = co_await env.bar.read(R_CSTS), view = co_await env.apb.read(F_CSTS_VIEW);
+  TB_CHECK(csts == 3 && view == 3, "CSTS %08x, CSTS_VIEW %08x after CTL_FATAL", csts, view);
+  co_await until([tr = tr.get()] { return tr->done == tr->count; });
+  csts = co_await env.bar.read(R_CSTS);
+  uint32_t st = co_await ctl_status(env);
+  TB_CHECK(csts == 3 && st == 3, "CSTS %08x, CTL_STATUS %x after traffic under CFS", csts, st);
+  if (!co_await env.disable()) co_return;
+  csts = co_await env.bar.read(R_CSTS);
+  TB_CHECK(csts == 0, "CSTS %08x after the controller reset", csts);
+  if (!co_await bringup(env, 1, 64)) co_return;
+  {
+    auto c = env.submit(1, env.make_rw(true, 1, 64, 7));
+    co_await env.wait_done(c);
+  }
   co_await env.drain();
 }
 

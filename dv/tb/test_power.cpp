@@ -151,3 +151,96 @@ TB_TEST(low_rate_power) {
 }
 
 }  // namespace tb
+
+namespace tb {
+
+// Waits for aspm_idle_o to rise and returns the cycle, or 0 after limit
+static Task<uint64_t> aspm_rise(Env& env, uint64_t limit) {
+  uint64_t t0 = env.now;
+  co_await until([&env, t0, limit] { return env.top->aspm_idle_o || env.now - t0 > limit; });
+  co_return env.top->aspm_idle_o ? env.now : 0;
+}
+
+// IDLE_THR timing of aspm_idle_o, its fall on a register access, and what
+// keeps the instance awake: an open coalescing timer but not parked
+// completions
+TB_TEST(power_idle_rules) {
+  if (!co_await bringup(env, 2, 32)) co_return;
+  {
+    auto c = env.submit(1, env.make_rw(false, 1, 0, 7));
+    co_await env.wait_done(c);
+  }
+  co_await cycles(2000);
+
+  // The rise counts IDLE_THR quiet cycles from the end of the PWR write
+  for (uint32_t thr : {100u, 0u, 1000u}) {
+    auto op = env.apb.push(true, F_PWR, thr << 16 | 2);
+    co_await until([op = op.get()] { return op->done; });
+    uint64_t end = op->finished;
+    uint64_t rise = co_await aspm_rise(env, thr + 2000);
+    TB_CHECK(rise && rise >= end + thr && rise <= end + thr + 8,
+             "IDLE_THR %u: aspm_idle_o rose %lld cycles after the PWR write ended", thr,
+             rise ? (long long)(rise - end) : -1ll);
+
+    // Steady while nothing happens, and low right after a BAR0 read starts
+    uint64_t drop = 0;
+    env.each_cycle = [&env, &drop] {
+      if (!env.top->aspm_idle_o && !drop) drop = env.now;
+    };
+    co_await cycles(1500);
+    TB_CHECK(!drop, "IDLE_THR %u: aspm_idle_o fell at %llu with the instance idle", thr, (unsigned long long)drop);
+    auto rd = env.bar.push(false, R_VS, 0);
+    uint64_t start = env.now;
+    co_await until([rd = rd.get()] { return rd->done; });
+    env.each_cycle = nullptr;
+    TB_CHECK(drop && drop <= start + 3, "IDLE_THR %u: aspm_idle_o fell %lld cycles after a BAR0 read was presented",
+             thr, drop ? (long long)(drop - start) : -1ll);
+  }
+  co_await env.apb.write(F_PWR, 100u << 16 | 2);
+
+  // An open coalescing timer keeps the instance awake, so quiescence is
+  // denied until its message is out
+  co_await env.apb.write(F_VEC_CD, ~2u);
+  co_await env.apb.write(F_COAL_TICK, 1000);
+  co_await env.apb.write(F_COAL, 7 | 10u << 8);
+  uint64_t sent = env.msix_count[1];
+  {
+    auto c = env.submit(1, env.make_rw(false, 1, 64, 7));
+    co_await env.wait_done(c);
+  }
+  co_await cycles(2000);
+  TB_CHECK(env.msix_count[1] == sent, "coalesced message sent early");
+  TB_CHECK(!env.top->aspm_idle_o, "aspm_idle_o high with a coalescing timer open");
+  TB_CHECK(!co_await quiesce(env), "quiescence accepted with a coalescing timer open");
+  co_await until([&env, sent] { return env.msix_count[1] > sent; });
+  uint64_t rise = co_await aspm_rise(env, 2000);
+  TB_CHECK(rise, "aspm_idle_o did not rise after the coalesced message");
+  TB_CHECK(co_await quiesce(env), "quiescence denied after the coalesced message");
+  co_await cycles(100);
+  co_await env.apb.write(F_COAL, 0);
+  co_await env.apb.write(F_VEC_CD, 0xffffffffu);
+
+  // Completions parked on a full CQ do not keep it awake, and the head
+  // doorbell that frees the CQ wakes it
+  if (!co_await env.create_cq(3, 4, 2)) co_return;
+  if (!co_await env.create_sq(3, 32, 3)) co_return;
+  env.cq[3].reap = false;
+  std::vector<CmdP> cmds;
+  for (int i = 0; i < 10; i++) cmds.push_back(env.submit(3, env.make_rw(false, 1, 4096 + 8 * i, 0)));
+  co_await until([&env] { return env.cq[3].posted == 3; });
+  co_await cycles(2000);
+  size_t waiting = 0;
+  for (auto& c : cmds) waiting += !c->done;
+  TB_CHECK(waiting == 7, "%zu commands waiting on a full CQ of 4, expected 7", waiting);
+  rise = co_await aspm_rise(env, 5000);
+  TB_CHECK(rise, "aspm_idle_o stays low with only parked completions");
+  TB_CHECK(co_await quiesce(env), "quiescence denied with only parked completions");
+  co_await cycles(200);
+  uint64_t wakes = env.qc.wakes;
+  env.cq[3].reap = true;
+  for (auto& c : cmds) co_await env.wait_done(c);
+  TB_CHECK(env.qc.wakes > wakes, "CQ head doorbell did not wake the stopped instance");
+  co_await env.drain();
+}
+
+}  // namespace tb

@@ -374,4 +374,41 @@ TB_TEST(abort_many) {
   co_await env.drain();
 }
 
+// An Abort names SQID and CID, so a command with the same CID on another
+// SQ is left alone, whichever of the two is ahead in dispatch
+TB_TEST(abort_same_cid_other_sq) {
+  if (!co_await bringup(env, 2, 64)) co_return;
+  const unsigned s = 3;
+  for (unsigned round = 0; round < 2; round++) {
+    unsigned first = round ? 2 : 1, second = round ? 1 : 2, cid = 0x40 + 0x10 * round;
+    env.be.hold_rsp = true;
+    env.sq[first].next_cid = cid - 1;
+    env.sq[second].next_cid = cid - 1;
+    auto ahead = env.make_rw(false, 1, 16384ull * round, 4095);
+    auto behind = env.make_rw(false, 1, 16384ull * round + 8192, 4095);
+    co_await submit_fetched(env, first, ahead);
+    co_await submit_fetched(env, second, behind);
+    TB_CHECK(ahead->cid == cid && behind->cid == cid, "test bug: CIDs %u and %u, wanted %u", ahead->cid, behind->cid,
+             cid);
+    co_await until([&env] { return env.be.outstanding() > 0; });
+    co_await cycles(500);
+
+    // Round 0 aborts the one behind, round 1 the one ahead
+    CmdP target = round ? ahead : behind;
+    target->exp_status = ST_ABORT_REQ;
+    target->expect.clear();
+    co_await env.apb.write(f_abort_id(s), target->sqid << 16 | cid);
+    co_await env.apb.write(f_abort_ctrl(s), 1);
+    co_await cycles(3000);
+    env.be.hold_rsp = false;
+    co_await env.wait_done(ahead);
+    co_await env.wait_done(behind);
+    co_await cycles(200);
+    uint32_t st = co_await slot_state(env, s);
+    TB_CHECK(st == 6, "round %u: slot reads %x, expected closed and aborted", round, st);
+    co_await env.apb.write(f_abort_ctrl(s), 2);
+  }
+  co_await env.drain();
+}
+
 }  // namespace tb

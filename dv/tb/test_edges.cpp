@@ -769,4 +769,144 @@ TB_TEST(admin_during_slot_wait) {
   co_await env.drain();
 }
 
+// A Firmware Image Download of two pages with its data written to the host
+static CmdP two_page_download(Env& env) {
+  auto c = env.new_cmd(0x11);
+  c->dw[10] = 8192 / 4 - 1;
+  env.build_prp(*c, 8192, PrpOpts{});
+  c->wdata.resize(8192);
+  for (auto& b : c->wdata) b = urand(0, 255);
+  for (size_t i = 0; i < 8192; i++) env.host.mem.set(c->host_addr(i), c->wdata[i]);
+  return c;
+}
+
+// Waits for the next admin command in the mailbox and pops it
+static Task<int> pop_admin(Env& env) {
+  uint64_t t0 = env.now;
+  for (;;) {
+    uint32_t pop = co_await env.apb.read(F_MB_POP);
+    if (pop >> 31) co_return (int)(pop & 1023);
+    if (env.now - t0 > 20000) break;
+    co_await cycles(20);
+  }
+  fail("no admin command reached the mailbox");
+  co_return -1;
+}
+
+// One host-to-buffer transfer request of a page
+static Task<> xfer_page(Env& env, unsigned tag, uint64_t buf_addr, unsigned offset) {
+  co_await env.apb.write(F_XFER_ADDR_LO, (uint32_t)buf_addr);
+  co_await env.apb.write(F_XFER_ADDR_HI, (uint32_t)(buf_addr >> 32));
+  co_await env.apb.write(F_XFER_OFFSET, offset);
+  co_await env.apb.write(F_XFER_TOTAL, 8192);
+  co_await env.apb.write(F_XFER_CTRL, tag | 4096u << 13 | 1u << 31);
+}
+
+static Task<std::vector<uint32_t>> xfer_done_events(Env& env, size_t n) {
+  std::vector<uint32_t> done;
+  uint64_t t0 = env.now;
+  while (done.size() < n && env.now - t0 < 20000) {
+    uint32_t d = co_await env.apb.read(F_XFER_DONE);
+    if (d >> 31)
+      done.push_back(d);
+    else
+      co_await cycles(20);
+  }
+  TB_CHECK(done.size() == n, "%zu transfer done events for %zu requests", done.size(), n);
+  co_return done;
+}
+
+// Takes the mailbox and done events away from the firmware model
+static Task<> own_mailbox(Env& env, bool own) {
+  const uint32_t bits = 1u << EV_ADMIN | 1u << EV_XFER_DONE;
+  const uint32_t all = (1u << EV_COUNT) - 1;
+  if (own)
+    env.fw_evt_mask &= ~bits;
+  else
+    env.fw_evt_mask |= bits;
+  co_await env.apb.write(F_EVT_ENABLE, own ? all & ~bits : all);
+  if (!own) co_await env.apb.write(F_EVT_STATUS, bits);
+}
+
+static Task<> complete_admin(Env& env, CmdP c, unsigned tag, unsigned status) {
+  c->exp_status = status;
+  co_await env.apb.write(F_CPL_DW0, 0);
+  co_await env.apb.write(F_CPL_CTRL, tag | status << 17);
+  co_await env.wait_done(c);
+}
+
+// Done events of firmware transfer requests come in request order, also
+// when the later request finishes first
+TB_TEST(fw_xfer_done_order) {
+  if (!co_await bringup(env, 1, 64)) co_return;
+  co_await own_mailbox(env, true);
+  for (int round = 0; round < 3 && !log().failed; round++) {
+    auto a = two_page_download(env), b = two_page_download(env);
+    env.submit(0, a);
+    int tag_a = co_await pop_admin(env);
+    env.submit(0, b);
+    int tag_b = co_await pop_admin(env);
+    if (tag_a < 0 || tag_b < 0) co_return;
+    uint64_t held = a->pages[0];
+    env.host.hold_read = [held](uint64_t addr) { return (addr & ~4095ull) == held; };
+    co_await xfer_page(env, tag_a, FW_SCRATCH, 0);
+    co_await xfer_page(env, tag_b, FW_SCRATCH + 4096, 0);
+    co_await cycles(urand(500, 3000));
+    env.host.hold_read = nullptr;
+    auto done = co_await xfer_done_events(env, 2);
+    if (done.size() == 2)
+      TB_CHECK((done[0] & 1023) == (unsigned)tag_a && (done[1] & 1023) == (unsigned)tag_b,
+               "done events name tags %u then %u, requests were for %d then %d", done[0] & 1023, done[1] & 1023,
+               tag_a, tag_b);
+    co_await complete_admin(env, a, tag_a, ST_OK);
+    co_await complete_admin(env, b, tag_b, ST_OK);
+  }
+  co_await own_mailbox(env, false);
+  co_await env.drain();
+}
+
+// The error bit of a done event marks the request whose host read failed,
+// and the controller runs on
+TB_TEST(fw_xfer_error) {
+  if (!co_await bringup(env, 1, 64)) co_return;
+  co_await own_mailbox(env, true);
+  for (HResp kind : {HResp::POISON, HResp::UR, HResp::CA}) {
+    auto good = two_page_download(env), bad = two_page_download(env);
+    uint64_t page = bad->pages[0];
+    env.host.inject = [page, kind](uint64_t a) { return (a & ~4095ull) == page ? kind : HResp::OK; };
+    env.submit(0, good);
+    int tag_good = co_await pop_admin(env);
+    env.submit(0, bad);
+    int tag_bad = co_await pop_admin(env);
+    if (tag_good < 0 || tag_bad < 0) co_return;
+    co_await xfer_page(env, tag_good, FW_SCRATCH, 0);
+    co_await xfer_page(env, tag_bad, FW_SCRATCH + 4096, 0);
+    auto done = co_await xfer_done_events(env, 2);
+    for (uint32_t d : done) {
+      bool err = (d >> 30) & 1;
+      unsigned tag = d & 1023;
+      TB_CHECK(tag == (unsigned)tag_good || tag == (unsigned)tag_bad, "done event %08x names no request", d);
+      TB_CHECK(err == (tag == (unsigned)tag_bad), "done event %08x: error bit %u for the %s page", d, err,
+               tag == (unsigned)tag_bad ? "failing" : "good");
+    }
+    auto got = env.buf.mem.read(FW_SCRATCH, 4096);
+    for (size_t i = 0; i < 4096; i++)
+      if (got[i] != good->wdata[i]) {
+        fail("image byte %zu is %02x in the buffer, expected %02x", i, got[i], good->wdata[i]);
+        break;
+      }
+    env.host.inject = nullptr;
+    co_await complete_admin(env, good, tag_good, ST_OK);
+    co_await complete_admin(env, bad, tag_bad, ST_DATA_XFER);
+    uint32_t csts = co_await env.bar.read(R_CSTS);
+    TB_CHECK(csts == 1, "CSTS %08x after a failed firmware transfer", csts);
+  }
+  co_await own_mailbox(env, false);
+  {
+    auto c = env.submit(1, env.make_rw(true, 1, 0, 15));
+    co_await env.wait_done(c);
+  }
+  co_await env.drain();
+}
+
 }  // namespace tb

@@ -243,3 +243,29 @@ TB_TEST(delete_queue_outstanding) {
 }
 
 }  // namespace tb
+
+namespace tb {
+
+// Firmware transfers over long PRP lists, each split into many requests
+// deep into the list
+TB_TEST(fw_xfer_large) {
+  if (!co_await bringup(env, 1, 64)) co_return;
+  struct Xfer {
+    bool h2c;
+    size_t len;
+    unsigned offset;
+  };
+  const Xfer xfers[] = {{false, 512u << 10, 0}, {true, 256u << 10, 0x604}, {false, (512u << 10) - 4096, 0xffc}};
+  for (const Xfer& x : xfers) {
+    auto c = x.h2c ? image_download(env, x.len, x.offset) : log_page(env, 0x07, x.len, x.offset);
+    uint64_t t0 = env.now, requests = env.xfer_requested;
+    co_await env.run_admin(c);
+    std::printf("FIGURE fw_xfer_large: %zu bytes %s in %llu requests, %llu cycles\n", x.len,
+                x.h2c ? "to the controller" : "to the host", (unsigned long long)(env.xfer_requested - requests),
+                (unsigned long long)(env.now - t0));
+  }
+  co_await until([&env] { return env.xfer_done.size() == env.xfer_requested; });
+  co_await env.drain();
+}
+
+}  // namespace tb

@@ -909,4 +909,70 @@ TB_TEST(fw_xfer_error) {
   co_await env.drain();
 }
 
+// An SQ filled to size minus one and rung once, lap after lap
+TB_TEST(sq_full_ring) {
+  co_await env.fw_init();
+  if (!co_await env.enable()) co_return;
+  const unsigned sizes[] = {2, 3, 9, 17, 256};
+  for (unsigned q = 1; q <= 5; q++) {
+    co_await env.setup_msix(q);
+    if (!co_await env.create_cq(q, 300, q)) co_return;
+    if (!co_await env.create_sq(q, sizes[q - 1], q)) co_return;
+  }
+  uint64_t lba = 0;
+  for (int lap = 0; lap < 5; lap++) {
+    std::vector<CmdP> cmds;
+    for (unsigned q = 1; q <= 5; q++) {
+      for (unsigned i = 0; i + 1 < sizes[q - 1]; i++) {
+        CmdP c = i % 3 ? env.make_flush(1) : env.make_rw(i & 1, 1, lba, 0);
+        lba += 8;
+        cmds.push_back(env.submit(q, c, false));
+      }
+      env.ring_sq(q);
+    }
+    for (auto& c : cmds) co_await env.wait_done(c);
+  }
+  co_await env.drain();
+}
+
+// Writes one namespace table entry from the testbench's copy
+static Task<> write_ns(Env& env, unsigned n) {
+  co_await env.apb.write(F_NS + 16 * n, (uint32_t)env.ns[n].size);
+  co_await env.apb.write(F_NS + 16 * n + 4, (uint32_t)(env.ns[n].size >> 32));
+  co_await env.apb.write(F_NS + 16 * n + 8, (env.ns[n].active ? 1 : 0) | (env.ns[n].blk4k ? 2 : 0));
+}
+
+// Namespace table entries changed between commands, each change seen by
+// the next command. The block size of a namespace is never changed once it
+// holds data, because the flash images keep blocks of one size.
+TB_TEST(ns_table_live) {
+  if (!co_await bringup(env, 1, 64)) co_return;
+  struct Step {
+    unsigned n;
+    bool active, blk4k;
+    uint64_t size;
+  };
+  const Step steps[] = {{2, true, false, 8192},  {2, false, false, 8192},      {2, true, false, 5000},
+                        {2, true, false, 1},     {4, true, true, 1ull << 33},  {4, true, true, 5000},
+                        {4, false, true, 5000},  {2, true, false, 1ull << 33}};
+  for (const Step& st : steps) {
+    env.ns[st.n] = {st.active, st.blk4k, st.size};
+    co_await write_ns(env, st.n);
+    std::vector<CmdP> cmds;
+    for (uint64_t lba : {0ull, 4990ull, 5000ull, 8184ull, 8185ull, (1ull << 33) - 8})
+      for (bool write : {true, false}) {
+        cmds.push_back(env.submit(1, env.make_rw(write, st.n + 1, lba, 7)));
+        co_await env.wait_done(cmds.back());
+      }
+    cmds.push_back(env.submit(1, env.make_write_zeroes(st.n + 1, 0, 0)));
+    cmds.push_back(env.submit(1, env.make_flush(st.n + 1)));
+    for (auto& c : cmds) co_await env.wait_done(c);
+  }
+  env.ns[2] = {true, false, 4096};
+  co_await write_ns(env, 2);
+  env.ns[4] = {};
+  co_await write_ns(env, 4);
+  co_await env.drain();
+}
+
 }  // namespace tb

@@ -244,3 +244,62 @@ TB_TEST(power_idle_rules) {
 }
 
 }  // namespace tb
+
+namespace tb {
+
+// Quiescence with the controller off, with an admin command waiting in the
+// mailbox, and with an FLR requested
+TB_TEST(power_firmware_rules) {
+  co_await env.fw_init();
+  co_await env.apb.write(F_PWR, 64u << 16 | 2);
+
+  // Off and idle: accepted, and the first BAR0 write wakes it for an enable
+  uint64_t rise = co_await aspm_rise(env, 3000);
+  TB_CHECK(rise, "aspm_idle_o low with the controller off and idle");
+  TB_CHECK(co_await quiesce(env), "quiescence denied with the controller off");
+  co_await cycles(200);
+  uint64_t wakes = env.qc.wakes;
+  if (!co_await env.enable()) co_return;
+  TB_CHECK(env.qc.wakes > wakes, "enable of a stopped instance did not wake it");
+  co_await env.setup_msix(1);
+  if (!co_await env.create_pair(1, 32)) co_return;
+
+  // An admin command queued for firmware is in flight until popped
+  const uint32_t all = (1u << EV_COUNT) - 1;
+  env.fw_evt_mask &= ~(1u << EV_ADMIN);
+  co_await env.apb.write(F_EVT_ENABLE, all & ~(1u << EV_ADMIN));
+  auto gf = env.new_cmd(0x0a);
+  gf->dw[10] = 0x07;
+  env.submit(0, gf);
+  co_await cycles(3000);
+  uint32_t mb = co_await env.apb.read(F_MB_STATUS);
+  TB_CHECK((mb & 0x7ff) == 1, "MB_STATUS %08x with one admin command queued", mb);
+  co_await cycles(200);
+  TB_CHECK(!env.top->aspm_idle_o, "aspm_idle_o high with an admin command queued");
+  TB_CHECK(!co_await quiesce(env), "quiescence accepted with an admin command queued");
+  co_await cycles(100);
+  env.fw_evt_mask |= 1u << EV_ADMIN;
+  co_await env.apb.write(F_EVT_ENABLE, all);
+  co_await env.wait_done(gf);
+  rise = co_await aspm_rise(env, 3000);
+  TB_CHECK(rise, "aspm_idle_o low after the admin command completed");
+
+  // An FLR request is never quiet
+  env.top->flr_req_i = 1;
+  co_await cycles(2);
+  TB_CHECK(!co_await quiesce(env), "quiescence accepted with flr_req_i high");
+  uint64_t t0 = env.now;
+  co_await until([&env, t0] { return env.top->flr_done_o || env.now - t0 > 50000; });
+  TB_CHECK(env.top->flr_done_o, "FLR did not finish");
+  env.forget_controller_state(true);
+  env.top->flr_req_i = 0;
+  co_await until([&env] { return !env.top->flr_done_o; });
+  if (!co_await bringup(env, 1, 32)) co_return;
+  {
+    auto c = env.submit(1, env.make_rw(false, 1, 0, 7));
+    co_await env.wait_done(c);
+  }
+  co_await env.drain();
+}
+
+}  // namespace tb

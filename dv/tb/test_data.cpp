@@ -210,3 +210,60 @@ TB_TEST(be_media_error) {
 }
 
 }  // namespace tb
+
+namespace tb {
+
+// Host read errors, media errors and clean commands mixed over four queues
+// under back-pressure, at most one error per command
+TB_TEST(error_mix) {
+  env.host.bp = env.buf.bp = env.be.bp = env.bar.bp = 0.2;
+  if (!co_await bringup(env, 4, 64)) co_return;
+  env.host.inject = [&env](uint64_t a) { return env.ref.bad_pages.count(a & ~4095ull) ? HResp::POISON : HResp::OK; };
+  const unsigned total = 240, depth = 24;
+  unsigned issued = 0, done = 0, failed = 0;
+  std::vector<CmdP> cmds;
+  while (issued < total && !log().failed) {
+    if (issued - done >= depth) {
+      co_await cycles(1);
+      continue;
+    }
+    unsigned q = urand(1, 4);
+    if (env.sq_full(q)) {
+      co_await cycles(1);
+      continue;
+    }
+    bool write = chance(0.5);
+    unsigned blocks = urand(1, 96);
+    uint64_t lba = 256ull * issued;
+    PrpOpts o;
+    o.offset = 4 * urand(0, 1023);
+    auto c = env.make_rw(write, 1, lba, blocks - 1, o);
+    unsigned kind = urand(0, 9);
+    if (kind == 0 && (write || !c->list_pages.empty())) {
+      // One host page of the command fails: a data page of a write, or the
+      // first list page of either
+      uint64_t p = !c->list_pages.empty() && (chance(0.5) || !write) ? c->list_pages[0]
+                                                                     : c->pages[urand(0, c->pages.size() - 1)];
+      env.ref.bad_pages.insert(p);
+    } else if (kind == 1) {
+      env.be.media_err.insert({0, lba + urand(0, blocks - 1)});
+    }
+    c->on_done = [&done, &failed](Cmd& d) {
+      done++;
+      failed += d.status != ST_OK;
+    };
+    cmds.push_back(c);
+    env.submit(q, c);
+    issued++;
+    co_await cycles(urand(0, 20));
+  }
+  co_await until([&done, total] { return done == total; });
+  std::printf("FIGURE error_mix: %u commands, %u failed\n", total, failed);
+  TB_CHECK(failed > 10, "only %u of %u commands failed", failed, total);
+  env.host.inject = nullptr;
+  env.ref.bad_pages.clear();
+  env.be.media_err.clear();
+  co_await env.drain();
+}
+
+}  // namespace tb

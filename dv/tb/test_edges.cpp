@@ -975,4 +975,68 @@ TB_TEST(ns_table_live) {
   co_await env.drain();
 }
 
+// A controller reset with the mailbox holding a queued command, a popped
+// command with transfer requests waiting on host reads, and a held tag
+TB_TEST(reset_mailbox_pending) {
+  if (!co_await bringup(env, 1, 64)) co_return;
+  co_await own_mailbox(env, true);
+  auto aer = env.new_cmd(0x0c);
+  env.submit(0, aer);
+  int tag_aer = co_await pop_admin(env);
+  auto img = two_page_download(env);
+  env.submit(0, img);
+  int tag_img = co_await pop_admin(env);
+  if (tag_aer < 0 || tag_img < 0) co_return;
+  co_await env.apb.write(F_MB_HOLD, (uint32_t)tag_aer | 1u << 31);
+  auto queued = env.new_cmd(0x0a);
+  queued->dw[10] = 0x07;
+  env.submit(0, queued);
+  uint64_t t0 = env.now;
+  uint32_t mb = 0;
+  do {
+    co_await cycles(20);
+    mb = co_await env.apb.read(F_MB_STATUS);
+  } while ((mb & 0x7ff) == 0 && env.now - t0 < 20000);
+  TB_CHECK(mb == (1u | 1u << 16), "MB_STATUS %08x with one command queued and one tag held", mb);
+
+  // Transfers of the image wait on held host reads when the reset begins
+  uint64_t p0 = img->pages[0], p1 = img->pages[1];
+  env.host.hold_read = [p0, p1](uint64_t a) { return (a & ~4095ull) == p0 || (a & ~4095ull) == p1; };
+  co_await xfer_page(env, tag_img, FW_SCRATCH, 0);
+  co_await xfer_page(env, tag_img, FW_SCRATCH + 4096, 4096);
+  co_await cycles(300);
+  for (auto& c : {aer, img, queued}) c->any_status = true;
+  uint32_t cc = co_await env.bar.read(R_CC);
+  auto op = env.bar.post(R_CC, cc & ~1u);
+  co_await until([op = op.get()] { return op->accepted != 0; });
+  co_await cycles(2000);
+  env.host.hold_read = nullptr;
+  for (;;) {
+    uint32_t csts = co_await env.bar.read(R_CSTS);
+    if (!(csts & 1)) break;
+    if (env.now - op->accepted > 100000) {
+      fail("CSTS.RDY still set long after CC.EN cleared");
+      co_return;
+    }
+    co_await cycles(50);
+  }
+  env.forget_controller_state(false);
+  co_await cycles(100);
+
+  // The clear dropped the queue, the held tag and the done events
+  mb = co_await env.apb.read(F_MB_STATUS);
+  uint32_t pop = co_await env.apb.read(F_MB_POP), done = co_await env.apb.read(F_XFER_DONE);
+  TB_CHECK(mb == 0, "MB_STATUS %08x after the controller reset", mb);
+  TB_CHECK(!(pop >> 31), "MB_POP %08x after the controller reset", pop);
+  TB_CHECK(!(done >> 31), "XFER_DONE %08x after the controller reset", done);
+  co_await own_mailbox(env, false);
+  if (!co_await bringup(env, 1, 64)) co_return;
+  co_await admin_rounds(env, 2);
+  {
+    auto c = two_page_download(env);
+    co_await env.run_admin(c);
+  }
+  co_await env.drain();
+}
+
 }  // namespace tb

@@ -1039,4 +1039,39 @@ TB_TEST(reset_mailbox_pending) {
   co_await env.drain();
 }
 
+// Admin commands while 128 KiB writes hold 60 host reads and the buffer
+// write channel is held, so tn_dma takes no data beats
+TB_TEST(admin_during_write_hold) {
+  if (!co_await bringup(env, 1, 64)) co_return;
+  Traffic t;
+  t.depth = 8;
+  t.count = 24;
+  t.write_share = 1.0;
+  t.min_blocks = t.max_blocks = 256;
+  auto tr = start_traffic(env, t);
+  uint64_t t0 = env.now;
+  co_await until([&env, t0] { return env.host.reads_outstanding() >= 60 || env.now - t0 > 100000; });
+  tr->stop = true;
+  env.buf.hold_write = true;
+  co_await cycles(300);
+  uint64_t worst = 0;
+  for (int i = 0; i < 3 && !log().failed; i++) {
+    auto c = env.new_cmd(0x0a);
+    c->dw[10] = 0x07;
+    t0 = env.now;
+    env.submit(0, c);
+    co_await until([c = c.get(), &env, t0] { return c->done || env.now - t0 > 8000; });
+    worst = std::max(worst, env.now - t0);
+    TB_CHECK(c->done, "Get Features not complete %llu cycles after submission while buffer writes are held",
+             (unsigned long long)(env.now - t0));
+    if (!c->done)
+      note("admin SQ fetched %llu of %u, APB psel %u penable %u pready %u paddr %04x", (unsigned long long)env.sq[0].fetched,
+           env.sq[0].tail, env.top->apb_psel_i, env.top->apb_penable_i, env.top->apb_pready_o, env.top->apb_paddr_i);
+  }
+  std::printf("FIGURE admin_during_write_hold: Get Features took up to %llu cycles\n", (unsigned long long)worst);
+  env.buf.hold_write = false;
+  co_await until([tr = tr.get()] { return tr->inflight == 0; });
+  co_await env.drain();
+}
+
 }  // namespace tb

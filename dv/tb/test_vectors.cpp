@@ -411,4 +411,34 @@ TB_TEST(abort_same_cid_other_sq) {
   co_await env.drain();
 }
 
+// Flush, Write Zeroes and Dataset Management queued behind a read that waits
+// for slots, each aborted through its own slot before it is decoded
+TB_TEST(abort_single_descriptor) {
+  if (!co_await bringup(env, 1, 64)) co_return;
+  env.be.hold_rsp = true;
+  auto head = env.make_rw(false, 1, 0, 2047);
+  co_await submit_fetched(env, 1, head);
+  std::vector<CmdP> targets = {env.make_flush(1), env.make_write_zeroes(1, 1ull << 20, 63), env.make_dsm(1, 15, true)};
+  for (auto& t : targets) co_await submit_fetched(env, 1, t);
+  co_await until([&env] { return env.be.outstanding() > 0; });
+  co_await cycles(500);
+  for (unsigned i = 0; i < targets.size(); i++) {
+    CmdP t = targets[i];
+    t->exp_status = ST_ABORT_REQ;
+    co_await env.apb.write(f_abort_id(i + 1), 1u << 16 | t->cid);
+    co_await env.apb.write(f_abort_ctrl(i + 1), 1);
+  }
+  co_await cycles(3000);
+  env.be.hold_rsp = false;
+  co_await env.wait_done(head);
+  for (auto& t : targets) co_await env.wait_done(t);
+  for (unsigned i = 0; i < targets.size(); i++) {
+    TB_CHECK(targets[i]->descs == 0, "aborted opcode %02x sent %u descriptors", targets[i]->opcode(), targets[i]->descs);
+    uint32_t st = co_await slot_state(env, i + 1);
+    TB_CHECK(st == 6, "slot %u reads %x, expected closed and aborted", i + 1, st);
+    co_await env.apb.write(f_abort_ctrl(i + 1), 2);
+  }
+  co_await env.drain();
+}
+
 }  // namespace tb

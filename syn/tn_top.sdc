@@ -19,11 +19,20 @@ if {[llength $test_mode]} {
 # The PCIe controller, the back end, the buffer and the firmware bus all
 # run on clk and take 30% of the period on their side. The minimum input
 # delay stands for their clock-to-output.
+# Port delays refer to clk_io, which reaches the peers' flops 250 ps after
+# the clock port, because the peers hang on the same clock tree as ours
+# (240 to 320 ps of insertion delay in the unit layouts). Against the ideal
+# port clock, inputs into flops and macros failed hold by 200 to 300 ps.
+set io_latency 250
+create_clock -name clk_io -period $clk_period
+set_clock_latency $io_latency [get_clocks clk_io]
+set_clock_uncertainty 50 [get_clocks clk_io]
+
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -max $io_max -clock clk $data_inputs
-set_input_delay -min $in_min -clock clk $data_inputs
-set_output_delay -max $io_max -clock clk [all_outputs]
-set_output_delay -min $out_min -clock clk [all_outputs]
+set_input_delay -max $io_max -clock clk_io $data_inputs
+set_input_delay -min $in_min -clock clk_io $data_inputs
+set_output_delay -max $io_max -clock clk_io [all_outputs]
+set_output_delay -min $out_min -clock clk_io [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4 [all_outputs]

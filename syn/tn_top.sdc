@@ -28,6 +28,9 @@ create_clock -name clk_io -period $clk_period
 set_clock_latency $io_latency [get_clocks clk_io]
 set_clock_uncertainty 50 [get_clocks clk_io]
 
+# Until CTS, clk carries the same latency as an estimate of its tree.
+set_clock_latency $io_latency [get_clocks clk]
+
 set data_inputs [all_inputs -no_clocks]
 set_input_delay -max $io_max -clock clk_io $data_inputs
 set_input_delay -min $in_min -clock clk_io $data_inputs
@@ -48,6 +51,6 @@ set wake_inputs [get_ports -quiet {
 }]
 set wake_output [get_ports -quiet qactive_o]
 if {[llength $wake_output]} {
-  set_max_delay [expr {$io_max + 500 + $io_max}] -from $wake_inputs -to $wake_output
-  set_min_delay 0 -from $wake_inputs -to $wake_output
+  set_max_delay -ignore_clock_latency [expr {$io_max + 500 + $io_max}] -from $wake_inputs -to $wake_output
+  set_min_delay -ignore_clock_latency 0 -from $wake_inputs -to $wake_output
 }

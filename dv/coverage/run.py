@@ -14,7 +14,7 @@ RTL = os.path.join(ROOT, "rtl")
 DV = os.path.join(ROOT, "dv")
 TARGET = 90.0
 
-# The suites' own build flags, with coverage and the bound checkers added
+# The top-level suite's own build flags, with coverage added
 COMMON = ["--cc", "--exe", "--build", "--assert", "--x-assign", "unique", "--x-initial", "unique",
           "-Wno-fatal", "-Wno-lint", "-Wno-style", "--coverage-line", "--coverage-user"]
 HOOK = os.path.join(HERE, "tn_cov_dump.cpp")
@@ -27,17 +27,12 @@ def sh(cmd, log, env=None, cwd=None):
 
 
 def build_unit(unit, build, jobs):
+    # The unit Makefile knows each bench's top, file lists and parameters
     obj = os.path.join(build, "unit", unit)
     os.makedirs(obj, exist_ok=True)
-    binds = ["-F", os.path.join(BIND, unit + ".f")] if os.path.exists(
-        os.path.join(BIND, unit + ".f")) else []
-    cmd = ["verilator"] + COMMON + ["-j", str(jobs), "--top-module", "tn_" + unit, "-Mdir", obj,
-                                    "-F", os.path.join(RTL, "lib", "lib.f"),
-                                    "-F", os.path.join(RTL, unit, unit + ".f")] + binds + [
-        "-CFLAGS", "-std=c++17 -O1 -I" + os.path.join(DV, "unit", "common"),
-        "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O1",
-        os.path.join(DV, "unit", unit, "tb_" + unit + ".cpp"), HOOK, "-o", "Vtn_" + unit]
-    return sh(cmd, os.path.join(obj, "build.log")) == 0
+    cmd = ["make", "-C", os.path.join(DV, "unit"), "build-" + unit, "BUILD=" + os.path.join(build, "unit"),
+           "JOBS=" + str(jobs), "EXTRA_VFLAGS=--coverage-line --coverage-user " + HOOK]
+    return sh(cmd, os.path.join(obj, "make.log")) == 0
 
 
 def build_top(build, jobs):
@@ -110,8 +105,8 @@ def main():
     problems = []
 
     # Unit suite
-    units = sorted(os.path.basename(os.path.dirname(p))
-                   for p in glob.glob(os.path.join(DV, "unit", "*", "tb_*.cpp")))
+    units = subprocess.run(["make", "-s", "--no-print-directory", "-C", os.path.join(DV, "unit"), "list"],
+                           check=True, stdout=subprocess.PIPE, text=True).stdout.split()
     built = []
     for unit in units:
         if build_unit(unit, build, args.j):

@@ -6,3 +6,4 @@ tn_cg.sv
 tn_sync.sv
 tn_rst_sync.sv
 tn_fifo.sv
+tn_ram_fifo.sv

@@ -33,6 +33,58 @@ the ASAP7 fake macros offer. Units that need a partial write keep the fields
 in separate RAMs or read, merge and write back, with their own bypass for
 back-to-back operations.
 
+RAM FIFO
+~~~~~~~~
+
+A FIFO too deep for flops is a ``tn_ram_fifo``. It keeps its words in a
+``tn_ram_1r1w`` and reads the RAM ahead into a two-entry output FIFO
+(``tn_fifo``), so the output always comes from flops and one word can leave
+in every cycle. A read is started whenever the output FIFO, counting the word
+already on its way, will have room for it in the next cycle. tn_hif keeps
+each client's read beats in one, and the slot-to-host side of tn_dma its
+host beats.
+
+A word written to an empty FIFO is written to the RAM, read in the next cycle
+and lands in the output FIFO in the cycle after that, so it is presented three
+cycles after its write. With ``BYPASS`` set, a word goes straight into the
+output FIFO when the RAM is empty, no read is on its way and the output FIFO
+has room. tn_hif sets it, because a beat must reach an idle client two cycles
+after it was taken from R.
+
+==========================  ===============================================
+Word                        Presented
+==========================  ===============================================
+Written to an empty FIFO    3 cycles after its write (1 with ``BYPASS``)
+Behind another word         In the cycle after that word is taken, or 3
+                            cycles after its own write if that is later
+==========================  ===============================================
+
+The second row is exact without the bypass and the latest time with it. With
+the bypass, a word written while the output FIFO is full goes through the RAM,
+and so does every word behind it until the RAM is empty again. For example, a
+client that stalls for one cycle while beats keep arriving sees one idle cycle
+a little later, and the beats then come through the RAM at one a cycle.
+
+=================  =======================================================
+Port               Meaning
+=================  =======================================================
+``in_ready_o``     Low when the RAM holds ``DEPTH`` words, so with the
+                   output stalled the FIFO takes ``DEPTH + 2`` words.
+                   ``in_valid_i`` may be high only while it is high.
+``count_o``        Words held in the RAM, on their way out of it and in
+                   the output FIFO
+``empty_o``        ``count_o`` is zero
+``busy_o``         A RAM read is issued or returning. A clock gate that
+                   follows ``busy_o``, ``in_valid_i`` and ``out_valid_o``
+                   never stops a word on its way out.
+``clr_i``          Empties the FIFO in one cycle
+``ret_i``          Drops the RAM enables, and the RAM keeps its words
+=================  =======================================================
+
+Both users reserve room before they write, tn_hif with its read credits and
+tn_dma when it issues the buffer read of a burst. The FIFO therefore does not
+gate the write with ``in_ready_o`` again, and an assertion checks the rule.
+
 Units
 -----
 

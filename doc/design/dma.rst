@@ -18,9 +18,8 @@ buffer lanes by ``(buffer address - host address) mod 32``, with a single
 32-byte rotator per direction.
 
 The RTL is ``tn_dma`` (intake, descriptor RAM, event merge),
-``tn_dma_h2c`` with its slot writer ``tn_dma_h2c_wr``, ``tn_dma_c2h`` and
-``tn_dma_rfifo``, a FIFO in a ``tn_ram_1r1w`` with a two-entry output
-buffer.
+``tn_dma_h2c`` with its slot writer ``tn_dma_h2c_wr``, and ``tn_dma_c2h``,
+whose beat FIFO is a ``tn_ram_fifo`` without the bypass.
 
 Host to slot
 ^^^^^^^^^^^^

@@ -90,12 +90,13 @@ one beat a cycle. If tn_dma stops taking beats (its buffer write channel
 stalls), every data read still in flight lands in its buffer, and SQE and
 list beats go on reaching tn_sqf and tn_prp.
 
-A buffer is a RAM behind ``tn_ram_1r1w`` and a two-entry output FIFO in
-flops. A beat goes straight into the output FIFO when the RAM is empty, no
+A buffer is a RAM FIFO (``tn_ram_fifo``, see Memories) with its bypass on.
+A beat goes straight into the two-entry output FIFO when the RAM is empty, no
 RAM read is on its way and the FIFO has room, and into the RAM otherwise.
 The RAM is read ahead into the output FIFO whenever the FIFO can take the
 word in the next cycle, which keeps one beat a cycle flowing to a client that
-takes one a cycle, from the RAM as well as past it.
+takes one a cycle, from the RAM as well as past it. The credits keep the
+buffer from ever holding more than its size, so its ready is not used.
 
 R path
 """"""

@@ -1,4 +1,3 @@
-tn_dma_rfifo.sv
 tn_dma_h2c_wr.sv
 tn_dma_h2c.sv
 tn_dma_c2h.sv

@@ -367,6 +367,7 @@ module tn_dma_c2h
   hwr_beat_t beat_out;
   logic beat_fifo_busy;
   logic beat_fifo_empty;
+  logic [RESERVED_W-1:0] beat_fifo_count;
   logic ready_valid;
   ready_t ready_burst;
   logic [3:0] ready_count;
@@ -375,7 +376,7 @@ module tn_dma_c2h
   logic evt_valid_q;
   dma_evt_t evt_q;
 
-  tn_dma_rfifo #(
+  tn_ram_fifo #(
       .WIDTH($bits(hwr_beat_t)),
       .DEPTH(BEATS)
   ) u_beat_fifo (
@@ -389,8 +390,9 @@ module tn_dma_c2h
       .out_valid_o(beat_out_valid),
       .out_ready_i(hwrb_ready_i && owed_q != '0),
       .out_data_o (beat_out),
-      .busy_o     (beat_fifo_busy),
-      .empty_o    (beat_fifo_empty)
+      .count_o    (beat_fifo_count),
+      .empty_o    (beat_fifo_empty),
+      .busy_o     (beat_fifo_busy)
   );
 
   tn_fifo #(
@@ -469,6 +471,7 @@ module tn_dma_c2h
   `TN_ASSERT_IMPL(ReadInSlot, m_buf_arvalid_o,
                   8'(m_buf_araddr_o[PAGE_SHIFT-1:5]) + m_buf_arlen_o < 8'd128, clk_i, rst_ni)
   `TN_ASSERT_IMPL(BeatFifoHasRoom, emit, beat_in_ready, clk_i, rst_ni)
+  `TN_ASSERT(BeatsReserved, beat_fifo_count <= reserved_q, clk_i, rst_ni)
   `TN_ASSERT_IMPL(DataHasBurst, r1_valid_q, active_valid, clk_i, rst_ni)
   `TN_ASSERT_IMPL(LastBeatEndsBurst, m_buf_rvalid_i && m_buf_rready_o && m_buf_rlast_i,
                   !r1_valid_q || r1_take, clk_i, rst_ni)

@@ -65,6 +65,19 @@ previous command are still being sent. ``tn_cmd_disp`` takes jobs in order
 and sends their chunks. Firmware transfers are jobs of the same queue, so
 the PRP requests and the PRP records stay in one order.
 
+The context RAM has one read port, and a read returns two cycles after it
+starts. Firmware SQE window reads have priority and start in the cycle after
+the mailbox asks, so they never wait for dispatch. ``tn_cmd_prep`` has at
+most one read of its own in flight, but while the job queue and its output
+register are full, the word it read waits at the RAM output. A window read
+then overwrites that word. The prep stage sees the window grant in the cycle
+before the overwrite, drops the word and reads the same tag again before it
+takes anything new. For example, while six 1 MiB reads wait for slots behind
+a back end that holds its responses, the last SQE that dispatch read waits at
+the RAM output until the back end answers, and every window read in that time
+costs dispatch one extra read.
+Without window reads, dispatch reads the RAM as before.
+
 Chunk ``k`` starts at transfer offset ``4096 k``. With 512-byte blocks it
 covers LBAs ``SLBA + 8k`` onward, eight blocks except for the last chunk,
 which has ``NLB mod 8 + 1``. With 4 KiB blocks every chunk is one block.
@@ -303,8 +316,8 @@ map. These rules are ours:
 * CPL_CTRL is refused with PSLVERR when four completions are already
   queued. It also clears the tag's hold mark. A queued completion waits,
   in order, until its tag has no transfer in flight.
-* SQE window reads go through the context RAM read port and take two or
-  more cycles.
+* An SQE window read is answered four cycles after the register bus takes
+  it, whatever dispatch is doing.
 * A write to a read-only mailbox register is ignored, and a read of a
   write-only one returns zero. Offset +0xC of a namespace entry is unmapped.
 * The namespace table is cleared by ``rst_ni`` and by FLR, not by a

@@ -126,7 +126,6 @@ module tn_cmd
   sqe_t ctx_rdata;
   logic prep_re;
   tag_t prep_raddr;
-  logic prep_hold;
 
   // Dispatch
   logic prep_busy;
@@ -193,14 +192,14 @@ module tn_cmd
   // ------------------------------------------------------------------
   // Command context, one SQE per tag
   // ------------------------------------------------------------------
-  // Firmware window reads go first and only wait while dispatch has a read
-  // in flight or a word at the RAM output. The RAM registers its ports next
-  // to the tiles, so a read returns two cycles after it starts, and the
-  // mailbox gets its grant one cycle late to see the word at the time it
-  // expects.
+  // Firmware window reads go first and never wait for dispatch, which reads
+  // a word again when the window word overwrites it at the RAM output. The
+  // RAM registers its ports next to the tiles, so a read returns two cycles
+  // after it starts, and the mailbox gets its grant one cycle late to see
+  // the word at the time it expects.
   logic sqe_rd_start, sqe_rd_started_q;
 
-  assign sqe_rd_start = sqe_rd_req && !sqe_rd_started_q && !prep_hold;
+  assign sqe_rd_start = sqe_rd_req && !sqe_rd_started_q;
   assign sqe_rd_gnt = sqe_rd_started_q;
   assign ctx_re = sqe_rd_start || prep_re;
   assign ctx_raddr = sqe_rd_start ? sqe_rd_tag : prep_raddr;
@@ -324,7 +323,7 @@ module tn_cmd
       .ctx_raddr_o  (prep_raddr),
       .ctx_rdata_i  (ctx_rdata),
       .ctx_gnt_i    (!sqe_rd_req || sqe_rd_started_q),
-      .ctx_hold_o   (prep_hold),
+      .ctx_lost_i   (sqe_rd_started_q),
       .prp_valid_o  (prp_valid_o),
       .prp_ready_i  (prp_ready_i),
       .prp_o        (prp_o),

@@ -486,6 +486,8 @@ module tn_cmd_mbox
   `TN_ASSERT_IMPL(MboxDoneRoom, xd_a_valid_i || xd_b_valid_i, xd_in_ready, clk_i, rst_ni)
   `TN_ASSERT(MboxXferCount, 32'(xr_count) + 32'(xd_count) <= 32'(xfer_out_q), clk_i, rst_ni)
   `TN_ASSERT_IMPL(MboxDoneAdminTag, xd_push, xd_in.tag < TAG_W'(ADMIN_TAGS), clk_i, rst_ni)
+  `TN_ASSERT_IMPL(MboxWindowGrant, $past(sqe_req_q && !sqe_rd_gnt_i && !clr_i), sqe_rd_gnt_i,
+                  clk_i, rst_ni)
   `TN_ASSERT_IMPL(MboxDoneExpected, xd_push, tag_xfers_q[xd_in.tag[ADMIN_IDX_W-1:0]] != '0, clk_i,
                   rst_ni)
 

@@ -6,7 +6,8 @@
 // the job is queued, so tn_prp can walk lists ahead of the chunk stage.
 // The context read takes two cycles. We start one only when no read is in
 // flight and the word at the RAM output, if any, moves on in this cycle for
-// certain, so the start depends on flops alone.
+// certain, so the start depends on flops alone. A firmware window read may
+// overwrite a word that is still waiting, and we then read it again.
 module tn_cmd_prep
   import tn_pkg::*;
   import tn_cmd_pkg::*;
@@ -32,7 +33,7 @@ module tn_cmd_prep
     input  sqe_t      ctx_rdata_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic      ctx_gnt_i,
-    output logic      ctx_hold_o,
+    input  logic      ctx_lost_i,
     // PRP requests and jobs
     output logic      prp_valid_o,
     input  logic      prp_ready_i,
@@ -52,6 +53,11 @@ module tn_cmd_prep
 
   logic take;
   logic take_fw;
+  logic ctx_hold;
+  logic retake;
+  logic replay_q;
+  logic lost;
+  tag_t read_tag;
   logic issue_q;
   logic read_valid_q;
   logic read_fw_q;
@@ -93,28 +99,40 @@ module tn_cmd_prep
   // ------------------------------------------------------------------
   // Context read, firmware transfers first
   // ------------------------------------------------------------------
-  assign ctx_hold_o = issue_q || (read_valid_q && out_valid_q);
-  assign take = dispatch_en_i && ctx_gnt_i && !ctx_hold_o && (xr_valid_i || q_valid);
+  assign ctx_hold = issue_q || (read_valid_q && out_valid_q);
+  assign take = dispatch_en_i && ctx_gnt_i && !ctx_hold && !replay_q && (xr_valid_i || q_valid);
   assign take_fw = xr_valid_i;
   assign xr_ready_o = take && take_fw;
   assign q_ready = take && !take_fw;
-  assign ctx_re_o = take;
-  assign ctx_raddr_o = take_fw ? xr_i.tag : q_head.tag;
+  assign read_tag = read_fw_q ? read_xfer_q.tag : read_cmd_q.tag;
+  assign retake = ctx_gnt_i && replay_q;
+  assign ctx_re_o = take || retake;
+  assign ctx_raddr_o = replay_q ? read_tag : (take_fw ? xr_i.tag : q_head.tag);
+
+  // Waiting word overwritten by a window read
+  assign lost = ctx_lost_i && read_valid_q && !read_advance;
 
   // The word is at the RAM output while read_valid_q is set
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issue_q      <= 1'b0;
       read_valid_q <= 1'b0;
+      replay_q     <= 1'b0;
     end else if (clr_i) begin
       issue_q      <= 1'b0;
       read_valid_q <= 1'b0;
+      replay_q     <= 1'b0;
     end else begin
-      issue_q <= take;
+      issue_q <= take || retake;
       if (issue_q) begin
         read_valid_q <= 1'b1;
-      end else if (read_advance) begin
+      end else if (read_advance || lost) begin
         read_valid_q <= 1'b0;
+      end
+      if (lost) begin
+        replay_q <= 1'b1;
+      end else if (retake) begin
+        replay_q <= 1'b0;
       end
     end
   end
@@ -144,7 +162,7 @@ module tn_cmd_prep
 
   always_comb begin
     job_d = '0;
-    job_d.tag = read_fw_q ? read_xfer_q.tag : read_cmd_q.tag;
+    job_d.tag = read_tag;
     job_d.kind = read_fw_q ? K_FW : read_cmd_q.kind;
     job_d.sqid = read_cmd_q.sqid;
     job_d.cid = ctx_rdata_i[31:16];
@@ -241,7 +259,8 @@ module tn_cmd_prep
       .count_o    (job_count)
   );
 
-  assign busy_o = issue_q || read_valid_q || out_valid_q || (dispatch_en_i && (xr_valid_i || !q_empty));
+  assign busy_o = issue_q || read_valid_q || replay_q || out_valid_q
+      || (dispatch_en_i && (xr_valid_i || !q_empty));
 
   // Checks
   `TN_ASSERT_HANDSHAKE(PrepPrpStable, prp_valid_o, prp_ready_i, prp_o, clk_i, rst_ni && !clr_i)
@@ -249,5 +268,6 @@ module tn_cmd_prep
                   (prp_o.length != '0) && (prp_o.length <= xlen_t'(MAX_XFER_BYTES)), clk_i, rst_ni)
   `TN_ASSERT(PrepJobCount, 32'(job_count) <= JOB_DEPTH, clk_i, rst_ni)
   `TN_ASSERT(PrepOneRead, !(issue_q && read_valid_q), clk_i, rst_ni)
+  `TN_ASSERT_IMPL(PrepReplayAlone, replay_q, !issue_q && !read_valid_q, clk_i, rst_ni)
 
 endmodule

@@ -405,7 +405,9 @@ TB_TEST(queue_sizes_small) {
   Traffic t;
   t.queues = {1, 2, 3, 4, 5};
   t.depth = 12;
-  t.count = 400;
+  // SQ 3 holds one command at a time and got as few as 26 of 400 commands,
+  // while CQ 3 needs 28 posts for four laps
+  t.count = 600;
   t.max_blocks = 8;
   auto tr = start_traffic(env, t);
   Traffic big;

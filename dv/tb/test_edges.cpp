@@ -1076,4 +1076,53 @@ TB_TEST(admin_during_write_hold) {
   co_await env.drain();
 }
 
+// SQE window reads while a transfer request waits for room in dispatch behind
+// a 1 MiB read that waits for slots, four small reads and a back end that
+// holds its responses. The transfer must still move the right page once the
+// back end answers.
+TB_TEST(sqe_window_over_transfer) {
+  if (!co_await bringup(env, 1, 64)) co_return;
+  env.be.hold_rsp = true;
+  std::vector<CmdP> reads;
+  for (unsigned i = 0; i < 5; i++) {
+    reads.push_back(env.make_rw(false, 1, 4096ull * i, i == 0 ? 2047 : 7));
+    co_await submit_fetched(env, 1, reads.back());
+  }
+  co_await until([&env] { return env.be.outstanding() >= 128; });
+  co_await cycles(500);
+
+  co_await own_mailbox(env, true);
+  auto img = two_page_download(env);
+  env.submit(0, img);
+  int tag = co_await pop_admin(env);
+  if (tag < 0) co_return;
+  co_await xfer_page(env, (unsigned)tag, FW_SCRATCH, 0);
+  co_await cycles(200);
+
+  // Every dword of the entry, twice
+  co_await env.apb.write(F_MB_SEL, (uint32_t)tag);
+  for (int pass = 0; pass < 2; pass++)
+    for (int i = 0; i < 16; i++) {
+      auto rd = env.apb.push(false, F_SQE + 4 * i, 0);
+      uint64_t t0 = env.now;
+      co_await until([r = rd.get(), &env, t0] { return r->done || env.now - t0 > 200; });
+      TB_CHECK(rd->done, "SQE window dword %d not answered in 200 cycles", i);
+      if (!rd->done) co_return;
+      TB_CHECK(rd->rdata == img->dw[i], "SQE window dword %d reads %08x, expected %08x", i, rd->rdata, img->dw[i]);
+    }
+
+  env.be.hold_rsp = false;
+  for (auto& r : reads) co_await env.wait_done(r);
+  co_await xfer_done_events(env, 1);
+  auto got = env.buf.mem.read(FW_SCRATCH, 4096);
+  for (size_t i = 0; i < 4096; i++)
+    if (got[i] != img->wdata[i]) {
+      fail("image byte %zu is %02x in the buffer, expected %02x", i, got[i], img->wdata[i]);
+      break;
+    }
+  co_await complete_admin(env, img, (unsigned)tag, ST_OK);
+  co_await own_mailbox(env, false);
+  co_await env.drain();
+}
+
 }  // namespace tb

@@ -411,16 +411,26 @@ TB_TEST(abort_same_cid_other_sq) {
   co_await env.drain();
 }
 
-// Flush, Write Zeroes and Dataset Management queued behind a read that waits
-// for slots, each aborted through its own slot before it is decoded
+// Dataset Management queued behind a read that waits for slots, and Flush and
+// Write Zeroes behind a held descriptor port, each aborted through its own
+// slot before it is dispatched
 TB_TEST(abort_single_descriptor) {
   if (!co_await bringup(env, 1, 64)) co_return;
   env.be.hold_rsp = true;
   auto head = env.make_rw(false, 1, 0, 2047);
   co_await submit_fetched(env, 1, head);
+  co_await until([&env] { return env.be.outstanding() > 0; });
+
+  // Flush and Write Zeroes leave on their own path and pass the stalled
+  // read, so hold the descriptor port. A Flush of every namespace then sits
+  // in the direct descriptor register, committed, and the targets queue
+  // behind it. Its namespace keeps its descriptor apart from the target's.
+  env.be.hold_desc = true;
+  auto filler = env.make_flush(0xffffffffu);
+  co_await submit_fetched(env, 1, filler);
+  co_await cycles(50);
   std::vector<CmdP> targets = {env.make_flush(1), env.make_write_zeroes(1, 1ull << 20, 63), env.make_dsm(1, 15, true)};
   for (auto& t : targets) co_await submit_fetched(env, 1, t);
-  co_await until([&env] { return env.be.outstanding() > 0; });
   co_await cycles(500);
   for (unsigned i = 0; i < targets.size(); i++) {
     CmdP t = targets[i];
@@ -429,8 +439,11 @@ TB_TEST(abort_single_descriptor) {
     co_await env.apb.write(f_abort_ctrl(i + 1), 1);
   }
   co_await cycles(3000);
+  env.be.hold_desc = false;
   env.be.hold_rsp = false;
   co_await env.wait_done(head);
+  co_await env.wait_done(filler);
+  TB_CHECK(filler->descs == 1, "the Flush ahead of the targets sent %u descriptors", filler->descs);
   for (auto& t : targets) co_await env.wait_done(t);
   for (unsigned i = 0; i < targets.size(); i++) {
     TB_CHECK(targets[i]->descs == 0, "aborted opcode %02x sent %u descriptors", targets[i]->opcode(), targets[i]->descs);

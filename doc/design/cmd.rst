@@ -75,8 +75,8 @@ one), so a chunk LBA is a 17-bit add and a select.
 
 A data chunk needs its PRP record and a free slot. It then goes to tn_dma
 on dmac with the slot address (SLOT_BASE + slot times 4 KiB), and its
-record (tag, chunk, kind, LBA, NLB, FUA) is written into the slot record
-RAM. The rest depends on the kind of chunk:
+record (tag, chunk, kind, LBA, NLB, FUA, and the request number of a
+firmware transfer) is written into the slot record RAM. The rest depends on the kind of chunk:
 
 ===================  ==========================================================
 Chunk                After dmac is taken
@@ -285,6 +285,28 @@ progress stages, and the sequencer is not part way through dropping PRP
 records. It does not wait for the
 queued commands, which the next clear drops.
 
+Transfer done events
+^^^^^^^^^^^^^^^^^^^^
+
+Firmware transfers can finish out of order, because the host reads of one
+request may come back long after those of a later one. The mailbox
+therefore numbers each request when XFER_CTRL is written, from a two-bit
+counter. The number travels with the request through the job queue and the
+slot record, and comes back with the done event, either from the response
+path (data moved, or a failed host read or buffer write) or from the
+sequencer (a failed PRP translation). The mailbox keeps one entry per
+number. A done event is written into its own entry, and XFER_DONE shows the
+entry of the oldest request, so firmware reads the events in request order.
+An entry is freed when its event is read, and at most four transfers are
+outstanding, so a number is never reused while its entry is taken.
+
+EVT_STATUS bit 2 (firmware transfer done) is set when a done event arrives
+that can be read at once, which means every older request's event is
+already in. For example, with
+requests A and B where B's reads come back first, B's event waits in its
+entry without raising the event. When A's event arrives the event goes up,
+and firmware then reads A and B.
+
 Firmware registers
 ^^^^^^^^^^^^^^^^^^
 
@@ -320,7 +342,7 @@ Command context        1,024 x 512, 1R1W      SQE by tag
 Dispatch queue         1,024 x 44, 1R1W       Good I/O commands in order
 Direct queue           8 x 140, flops         Flush and Write Zeroes
 Progress               1,024 x 51, 1R1W       Chunk counts, status, sequence
-Slot records           128 x 108, 1R1W        Chunk fields for write and DSM
+Slot records           128 x 110, 1R1W        Chunk fields for write and DSM
                                               descriptors and for events
 Slot free list         128 x 7, flops         Returned slots
 =====================  =====================  ================================

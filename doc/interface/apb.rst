@@ -195,7 +195,9 @@ as a page pointer otherwise, as the NVMe rule has it. A total of 0, or one
 below the request's offset plus length, is treated as the request's offset
 plus length. That is only right for commands whose data spans at most two
 host pages, so firmware that leaves XFER_TOTAL at 0 must keep to those.
-Each request gets one done event, in request order. A
+Each request gets one done event, in request order. EVT_STATUS bit 2 is
+set when a done event becomes readable, so a request that finishes before
+an older one sets it only once the older one is done. A
 completion request is held until every transfer of its tag is done, then
 completes the command like any other (same CQE path, same ordering). A
 held tag (MB_HOLD) does not count as in flight for idle and shutdown.

@@ -816,6 +816,27 @@ static Task<std::vector<uint32_t>> xfer_done_events(Env& env, size_t n) {
   co_return done;
 }
 
+// Submits two admin commands and pops their tags in order
+static Task<std::pair<int, int>> submit_two(Env& env, CmdP a, CmdP b) {
+  env.submit(0, a);
+  int tag_a = co_await pop_admin(env);
+  env.submit(0, b);
+  int tag_b = co_await pop_admin(env);
+  co_return std::pair<int, int>{tag_a, tag_b};
+}
+
+// Queues two page requests, holds back the host reads of the first one's
+// page for a while, then reads the two done events
+static Task<std::vector<uint32_t>> held_pair(Env& env, uint64_t held, unsigned tag_a, unsigned offset_a,
+                                             unsigned tag_b, unsigned offset_b, unsigned hold_min) {
+  env.host.hold_read = [held](uint64_t addr) { return (addr & ~4095ull) == held; };
+  co_await xfer_page(env, tag_a, FW_SCRATCH, offset_a);
+  co_await xfer_page(env, tag_b, FW_SCRATCH + 4096, offset_b);
+  co_await cycles(urand(hold_min, 3000));
+  env.host.hold_read = nullptr;
+  co_return co_await xfer_done_events(env, 2);
+}
+
 // Takes the mailbox and done events away from the firmware model
 static Task<> own_mailbox(Env& env, bool own) {
   const uint32_t bits = 1u << EV_ADMIN | 1u << EV_XFER_DONE;
@@ -847,13 +868,7 @@ TB_TEST(fw_xfer_done_order) {
     env.submit(0, b);
     int tag_b = co_await pop_admin(env);
     if (tag_a < 0 || tag_b < 0) co_return;
-    uint64_t held = a->pages[0];
-    env.host.hold_read = [held](uint64_t addr) { return (addr & ~4095ull) == held; };
-    co_await xfer_page(env, tag_a, FW_SCRATCH, 0);
-    co_await xfer_page(env, tag_b, FW_SCRATCH + 4096, 0);
-    co_await cycles(urand(500, 3000));
-    env.host.hold_read = nullptr;
-    auto done = co_await xfer_done_events(env, 2);
+    auto done = co_await held_pair(env, a->pages[0], tag_a, 0, tag_b, 0, 500);
     if (done.size() == 2)
       TB_CHECK((done[0] & 1023) == (unsigned)tag_a && (done[1] & 1023) == (unsigned)tag_b,
                "done events name tags %u then %u, requests were for %d then %d", done[0] & 1023, done[1] & 1023,
@@ -906,6 +921,48 @@ TB_TEST(fw_xfer_error) {
     auto c = env.submit(1, env.make_rw(true, 1, 0, 15));
     co_await env.wait_done(c);
   }
+  co_await env.drain();
+}
+
+// A failed request keeps its place among the done events when it ends
+// before an older request: first a poisoned page behind a held page of the
+// same command, then a PRP2 with an offset behind another command's held page
+TB_TEST(fw_xfer_error_order) {
+  if (!co_await bringup(env, 1, 64)) co_return;
+  co_await own_mailbox(env, true);
+
+  // Two requests of one tag, the second page poisoned
+  {
+    auto c = two_page_download(env);
+    uint64_t bad = c->pages[1];
+    env.submit(0, c);
+    int tag = co_await pop_admin(env);
+    if (tag < 0) co_return;
+    env.host.inject = [bad](uint64_t a) { return (a & ~4095ull) == bad ? HResp::POISON : HResp::OK; };
+    auto done = co_await held_pair(env, c->pages[0], tag, 0, tag, 4096, 1500);
+    env.host.inject = nullptr;
+    if (done.size() == 2)
+      TB_CHECK(done[0] == (1u << 31 | (unsigned)tag) && done[1] == (3u << 30 | (unsigned)tag),
+               "done events %08x then %08x, expected the held good page of tag %d first, then the poisoned page",
+               done[0], done[1], tag);
+    co_await complete_admin(env, c, tag, ST_DATA_XFER);
+  }
+
+  // Two tags, the second request failing in PRP translation
+  {
+    auto good = two_page_download(env), bad = two_page_download(env);
+    bad->dw[8] += 0x200;
+    auto [tag_good, tag_bad] = co_await submit_two(env, good, bad);
+    if (tag_good < 0 || tag_bad < 0) co_return;
+    auto done = co_await held_pair(env, good->pages[0], tag_good, 0, tag_bad, 4096, 1500);
+    if (done.size() == 2)
+      TB_CHECK(done[0] == (1u << 31 | (unsigned)tag_good) && done[1] == (3u << 30 | (unsigned)tag_bad),
+               "done events %08x then %08x, expected tag %d without error, then tag %d with error", done[0], done[1],
+               tag_good, tag_bad);
+    co_await complete_admin(env, good, tag_good, ST_OK);
+    co_await complete_admin(env, bad, tag_bad, ST_DATA_XFER);
+  }
+  co_await own_mailbox(env, false);
   co_await env.drain();
 }
 

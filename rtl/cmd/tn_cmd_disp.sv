@@ -307,7 +307,7 @@ module tn_cmd_disp
   assign job_ready_o = pop;
   assign prp_skip_valid_o = (state_q == C_SKIP);
   assign prp_skip_o = job_i.tag;
-  assign xdone_o = '{tag: job_i.tag, error: 1'b1};
+  assign xdone_o = '{tag: job_i.tag, error: 1'b1, seq: job_i.xfer_seq};
   assign hit_valid_o = hit_pulse;
   assign hit_o = first_hit(match_q & abort_open_i);
 
@@ -445,7 +445,8 @@ module tn_cmd_disp
           ns: job_i.ns,
           lba: chunk_lba,
           nlb: chunk_nlb,
-          fua: job_i.fua
+          fua: job_i.fua,
+          xfer_seq: job_i.xfer_seq
       };
 
   // ------------------------------------------------------------------

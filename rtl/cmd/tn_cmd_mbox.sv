@@ -75,6 +75,11 @@ module tn_cmd_mbox
     logic [31:0] dw0;
   } fw_cpl_t;
 
+  typedef struct packed {
+    tag_t tag;
+    logic error;
+  } done_ent_t;
+
   ns_ent_t ns_q[NUM_NS];
 
   logic access;
@@ -117,11 +122,16 @@ module tn_cmd_mbox
   logic [XCNT_W-1:0] xr_count;
 
   // Done events
-  logic xd_push, xd_in_ready;
+  logic xd_push;
   xfer_done_t xd_in;
   logic xd_valid, xd_pop;
-  xfer_done_t xd_head;
-  logic [XCNT_W-1:0] xd_count;
+  done_ent_t xd_head;
+  xfer_seq_t req_seq_q;
+  xfer_seq_t head_seq_q;
+  logic [XFER_MAX-1:0] done_q;
+  done_ent_t done_event_q[XFER_MAX];
+  xfer_seq_t xd_age;
+  logic xd_in_order;
 
   // Completions
   logic fc_push, fc_in_ready;
@@ -360,7 +370,8 @@ module tn_cmd_mbox
           offset: xfer_offset_q,
           len: ctrl_len,
           h2c: wdata[31],
-          total: xfer_total_q
+          total: xfer_total_q,
+          seq: req_seq_q
       };
 
   tn_fifo #(
@@ -379,27 +390,58 @@ module tn_cmd_mbox
       .count_o    (xr_count)
   );
 
-  assign xd_a_ready_o = xd_in_ready;
-  assign xd_b_ready_o = xd_in_ready && !xd_a_valid_i;
-  assign xd_push = (xd_a_valid_i || xd_b_valid_i) && xd_in_ready;
+  // Transfers finish out of order, so each request keeps the entry of its
+  // number from XFER_CTRL until firmware reads its done event. An early done
+  // event waits in its entry until the older ones have been read.
+  assign xd_a_ready_o = 1'b1;
+  assign xd_b_ready_o = !xd_a_valid_i;
+  assign xd_push = xd_a_valid_i || xd_b_valid_i;
   assign xd_in = xd_a_valid_i ? xd_a_i : xd_b_i;
-  assign evt_xfer_done_o = xd_push;
+  assign xd_valid = done_q[head_seq_q];
+  assign xd_head = done_event_q[head_seq_q];
 
-  tn_fifo #(
-      .WIDTH($bits(xfer_done_t)),
-      .DEPTH(XFER_MAX)
-  ) u_xd (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clr_i      (clr_i),
-      .in_valid_i (xd_push),
-      .in_ready_o (xd_in_ready),
-      .in_data_i  (xd_in),
-      .out_valid_o(xd_valid),
-      .out_ready_i(access && xd_pop),
-      .out_data_o (xd_head),
-      .count_o    (xd_count)
-  );
+  // Raise the event only for a done event that can be read at once
+  assign xd_age = xd_in.seq - head_seq_q;
+
+  always_comb begin
+    xd_in_order = 1'b1;
+    for (int unsigned k = 0; k < XFER_MAX; k++) begin
+      if (xfer_seq_t'(k) < xd_age) begin
+        xd_in_order = xd_in_order && done_q[head_seq_q+xfer_seq_t'(k)];
+      end
+    end
+  end
+
+  assign evt_xfer_done_o = xd_push && xd_in_order;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_seq_q  <= '0;
+      head_seq_q <= '0;
+      done_q     <= '0;
+    end else if (clr_i) begin
+      req_seq_q  <= '0;
+      head_seq_q <= '0;
+      done_q     <= '0;
+    end else begin
+      if (access && xr_push) begin
+        req_seq_q <= req_seq_q + 1'b1;
+      end
+      if (access && xd_pop) begin
+        head_seq_q <= head_seq_q + 1'b1;
+        done_q[head_seq_q] <= 1'b0;
+      end
+      if (xd_push) begin
+        done_q[xd_in.seq] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (xd_push) begin
+      done_event_q[xd_in.seq] <= '{tag: xd_in.tag, error: xd_in.error};
+    end
+  end
 
   // A transfer counts against the limit until firmware reads its done event
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -483,8 +525,10 @@ module tn_cmd_mbox
   // Checks
   `TN_ASSERT_HANDSHAKE(MboxCplStable, cpl_valid_o, cpl_ready_i, cpl_o, clk_i, rst_ni && !clr_i)
   `TN_ASSERT_IMPL(MboxXferQueueRoom, access && xr_push, xr_in_ready, clk_i, rst_ni)
-  `TN_ASSERT_IMPL(MboxDoneRoom, xd_a_valid_i || xd_b_valid_i, xd_in_ready, clk_i, rst_ni)
-  `TN_ASSERT(MboxXferCount, 32'(xr_count) + 32'(xd_count) <= 32'(xfer_out_q), clk_i, rst_ni)
+  `TN_ASSERT(MboxXferCount, int'(xr_count) + $countones(done_q) <= int'(xfer_out_q), clk_i, rst_ni)
+  `TN_ASSERT(MboxSeqWindow, req_seq_q == head_seq_q + xfer_seq_t'(xfer_out_q), clk_i, rst_ni)
+  `TN_ASSERT_IMPL(MboxDoneOutstanding, xd_push, XCNT_W'(xd_age) < xfer_out_q, clk_i, rst_ni)
+  `TN_ASSERT_IMPL(MboxDoneOnce, xd_push, !done_q[xd_in.seq], clk_i, rst_ni)
   `TN_ASSERT_IMPL(MboxDoneAdminTag, xd_push, xd_in.tag < TAG_W'(ADMIN_TAGS), clk_i, rst_ni)
   `TN_ASSERT_IMPL(MboxDoneExpected, xd_push, tag_xfers_q[xd_in.tag[ADMIN_IDX_W-1:0]] != '0, clk_i,
                   rst_ni)

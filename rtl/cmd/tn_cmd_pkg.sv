@@ -3,6 +3,8 @@ package tn_cmd_pkg;
   import tn_pkg::*;
 
   localparam int unsigned XFER_MAX = 4;
+  // XFER_MAX is a power of two, so the request number wraps with the ring
+  localparam int unsigned XFER_SEQ_W = $clog2(XFER_MAX);
   localparam int unsigned JOB_DEPTH = 4;
   localparam int unsigned DIRECT_DEPTH = 8;
   localparam int unsigned SLOT_IDX_W = (NUM_SLOTS > 1) ? $clog2(NUM_SLOTS) : 1;
@@ -57,6 +59,8 @@ package tn_cmd_pkg;
     logic        fua;
   } direct_ent_t;
 
+  typedef logic [XFER_SEQ_W-1:0] xfer_seq_t;
+
   typedef struct packed {
     tag_t    tag;
     baddr_t  addr;
@@ -64,11 +68,13 @@ package tn_cmd_pkg;
     seglen_t len;
     logic    h2c;
     xlen_t   total;
+    xfer_seq_t seq;
   } xfer_req_t;
 
   typedef struct packed {
     tag_t tag;
     logic error;
+    xfer_seq_t seq;
   } xfer_done_t;
 
   // One command or firmware transfer ready for chunking
@@ -89,6 +95,7 @@ package tn_cmd_pkg;
     logic        fua;
     baddr_t      buf_addr;
     logic        h2c;
+    xfer_seq_t   xfer_seq;
   } job_t;
 
   typedef enum logic [1:0] {
@@ -128,6 +135,7 @@ package tn_cmd_pkg;
     logic [63:0] lba;
     logic [15:0] nlb;
     logic        fua;
+    xfer_seq_t   xfer_seq;
   } slot_rec_t;
 
   // Completion request with what tn_ctl needs for its Abort count

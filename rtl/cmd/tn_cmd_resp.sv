@@ -217,7 +217,7 @@ module tn_cmd_resp
   end
 
   assign xdone_valid_o = event_valid_q && event_xfer && !rsp_free;
-  assign xdone_o = '{tag: rec.tag, error: !event_ok};
+  assign xdone_o = '{tag: rec.tag, error: !event_ok, seq: rec.xfer_seq};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

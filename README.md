@@ -135,7 +135,6 @@ The other eight units have not been laid out yet (see the known issues).
 | The gate-level top-level test (`make gl_test`) starts every flop without reset at 0 (or 1), not unknown. | With those flops unknown, the synthesized cone of the DMA read planner's offset turns unknown at its first load although the RTL selects a known value, and the unknowns reach the clock-gate enables. The RTL never reads those flops before writing them, and the test passes from 0 and from 1 alike (Synthesis and layout, Gate-level top-level test). The reset from unknown state is checked by `gl_reset_check`. |
 | While the buffer write channel is held, a Read or Dataset Management command fetched behind a write still waits for the channel to move. Flush and Write Zeroes pass the stalled write on their own path (`dispatch_under_write_hold`). | PRP records of all data commands come from tn_prp in one order, so the chunk sequencer takes data commands in order, and the write chunks ahead wait for tn_dma, whose chunk table stays full while buffer writes are held. |
 | An APB read of the mailbox SQE window is not answered while I/O dispatch waits, for buffer slots behind a back end that holds its responses or for a held buffer write channel (`admin_during_slot_wait` and `admin_during_write_hold`, listed failing tests). | Firmware cannot read a new admin command until dispatch moves again, so an Abort of the command at the head of dispatch can be armed too late to match it (`abort_many`, a listed failing test). The cause is not known yet. |
-| XFER_DONE gives done events in the order the transfers finish rather than in request order (`fw_xfer_done_order`, a listed failing test). | Firmware that matches done events to its requests by order, for example two requests of one tag, blames the wrong request for an error. |
 | The cross-unit invariants are proved by bounded checks, except the MSI-X-after-CQE rule of tn_irq and the reserve bound, which hold at every depth. | The tag-life argument joins unit proofs of depth 10 to 16 and holds to 10 cycles, which does not reach a back-end completion or a data move. `dv/formal/README.rst` gives each depth and what it covers. |
 | A CQE's SQHD covering its own entry rests on a pipeline margin of one cycle. | The fetch-done reaches the queue table two cycles after the last beat and tn_cq reads the head at least two cycles after it takes the completion. A checker bound into every top-level test asserts the rule. |
 | One CQ drains one parked entry per pipeline round trip (about 7 cycles). | Drain rate only. Drain-ready CQs take turns. |

@@ -116,6 +116,7 @@ class Env {
 
   uint64_t now = 0;
   uint64_t max_cycles = 2000000;
+  unsigned length_scale = 1;  // soak tests run this many times longer
   uint64_t watchdog = 300000;
   bool in_reset = true;
   uint64_t reset_assert_errors = 0;
@@ -143,7 +144,11 @@ class Env {
   bool fw_auto_ack_reset = true, fw_auto_ack_shutdown = true;
   bool fw_busy = false;
   uint32_t fw_evt_mask = (1u << EV_COUNT) - 1;  // events the firmware model acts on
-  unsigned fw_gen = 0;
+  // Firmware work belongs to one controller epoch. A reset ends the epoch,
+  // and the admin commands of the old one are abandoned, never completed.
+  unsigned fw_epoch = 0;
+  bool fw_stopped = false;
+  bool xfer_errors_ok = false;  // host reads stopped, so transfers may fail
 
   // Figures
   uint64_t unit_on[NUM_UNITS]{}, clock_cycles = 0, clock_stopped_cycles = 0;
@@ -336,6 +341,7 @@ class Env {
     }
     if (hard)
       for (auto& m : msix_masked) m = true;
+    fw_epoch++;
     tag_cmd_.clear();
     page_owner_.clear();
     read_slot_owner.clear();
@@ -647,6 +653,7 @@ class Env {
   // Bring up: firmware settings, admin queues, CC.EN and CSTS.RDY
   Task<bool> enable(unsigned asize = 32, unsigned ams = 0) {
     quiet_from = UINT64_MAX;
+    fw_stopped = false;
     HostSq& s = sq[0];
     HostCq& c = cq[0];
     s = HostSq{};
@@ -775,11 +782,11 @@ class Env {
         for (;;) {
           uint32_t d = co_await apb.read(F_XFER_DONE);
           if (!(d >> 31)) break;
-          TB_CHECK(!((d >> 30) & 1), "transfer of tag %u done with an error", d & 1023);
+          TB_CHECK(!((d >> 30) & 1) || xfer_errors_ok, "transfer of tag %u done with an error", d & 1023);
           xfer_done.push_back(d);
         }
       }
-      if (s & 1u << EV_ADMIN) {
+      if ((s & 1u << EV_ADMIN) && !fw_stopped) {
         for (;;) {
           uint32_t p = co_await apb.read(F_MB_POP);
           if (!(p >> 31) || gen != reset_gen) break;
@@ -795,9 +802,13 @@ class Env {
   }
 
   // One transfer request, once fewer than four are outstanding
-  Task<bool> fw_xfer(unsigned tag, uint64_t addr, size_t offset, size_t len, size_t total, bool h2c) {
+  Task<bool> fw_xfer(unsigned tag, uint64_t addr, size_t offset, size_t len, size_t total, bool h2c, unsigned epoch) {
     for (;;) {
       co_await fw_lock();
+      if (epoch != fw_epoch) {
+        fw_busy = false;
+        co_return false;
+      }
       if (xfer_requested - xfer_done.size() < 4) break;
       fw_busy = false;
       co_await until([this] { return xfer_requested - xfer_done.size() < 4; });
@@ -822,8 +833,18 @@ class Env {
     fw_busy = true;
   }
 
-  Task<> fw_complete(unsigned tag, unsigned status, uint32_t dw0) {
+  // Stop taking admin commands from the mailbox, at the start of a reset
+  void fw_stop() {
+    fw_stopped = true;
+    fw_epoch++;
+  }
+
+  Task<> fw_complete(unsigned tag, unsigned status, uint32_t dw0, unsigned epoch = ~0u) {
     co_await fw_lock();
+    if (epoch != ~0u && epoch != fw_epoch) {
+      fw_busy = false;
+      co_return;
+    }
     co_await apb.write(F_CPL_DW0, dw0);
     co_await apb.write(F_CPL_CTRL, tag | status << 17);
     fw_busy = false;
@@ -831,11 +852,14 @@ class Env {
 
   // One admin command in the mailbox
   Task<> fw_admin(unsigned tag) {
+    unsigned epoch = fw_epoch;
+    if (fw_stopped) co_return;
     co_await fw_lock();
     co_await apb.write(F_MB_SEL, tag);
     uint32_t dw[16];
     for (int i = 0; i < 16; i++) dw[i] = co_await apb.read(F_SQE + 4 * i);
     fw_busy = false;
+    if (epoch != fw_epoch) co_return;
     unsigned opc = dw[0] & 0xff;
     unsigned q = dw[10] & 0xffff;
     switch (opc) {
@@ -844,15 +868,9 @@ class Env {
         unsigned cns = dw[10] & 0xff;
         uint64_t src = FW_SCRATCH + 4096ull * (tag % 64);
         for (unsigned i = 0; i < 4096; i++) buf.mem.set(src + i, FwPolicy::identify_byte(cns, i));
-        co_await fw_lock();
-        co_await apb.write(F_XFER_ADDR_LO, (uint32_t)src);
-        co_await apb.write(F_XFER_ADDR_HI, (uint32_t)(src >> 32));
-        co_await apb.write(F_XFER_OFFSET, 0);
-        co_await apb.write(F_XFER_TOTAL, 4096);
-        co_await apb.write(F_XFER_CTRL, tag | 4096u << 13);
-        xfer_requested++;
-        fw_busy = false;
-        co_await fw_complete(tag, ST_OK, 0);
+        // Through the same queue limit as every other transfer request
+        if (!co_await fw_xfer(tag, src, 0, 4096, 4096, false, epoch)) co_return;
+        co_await fw_complete(tag, ST_OK, 0, epoch);
         break;
       }
       case 0x02:
@@ -869,14 +887,14 @@ class Env {
         for (unsigned k = 0; at < len; k++) {
           size_t piece = std::min<size_t>(FwPolicy::PIECES[k % std::size(FwPolicy::PIECES)], 4096 - at % 4096);
           piece = std::min(piece, len - at);
-          if (!co_await fw_xfer(tag, base + at, at, piece, len, h2c)) co_return;
+          if (!co_await fw_xfer(tag, base + at, at, piece, len, h2c, epoch)) co_return;
           at += piece;
         }
         if (h2c) {
           fw_image_base = base;
           fw_image_len = len;
         }
-        co_await fw_complete(tag, ST_OK, 0);
+        co_await fw_complete(tag, ST_OK, 0, epoch);
         break;
       }
       case 0x09: {
@@ -885,12 +903,12 @@ class Env {
         if (fid == 0x01) co_await apb.write(F_ARB, dw[11]);
         if (fid == 0x08) co_await apb.write(F_COAL, dw[11] & 0xffff);
         if (fid == 0x07) dw0 = FwPolicy::NUM_QUEUES_DW0;
-        co_await fw_complete(tag, ST_OK, dw0);
+        co_await fw_complete(tag, ST_OK, dw0, epoch);
         break;
       }
       case 0x0a: {
         unsigned fid = dw[10] & 0xff;
-        co_await fw_complete(tag, ST_OK, fid == 0x07 ? FwPolicy::NUM_QUEUES_DW0 : 0);
+        co_await fw_complete(tag, ST_OK, fid == 0x07 ? FwPolicy::NUM_QUEUES_DW0 : 0, epoch);
         break;
       }
       case 0x00:
@@ -898,7 +916,7 @@ class Env {
         uint32_t cfg_addr = opc == 0x00 ? f_sq(q, QF_CFG) : f_cq(q, QF_CFG);
         uint32_t cfg = (q && q < NUM_QUEUES) ? co_await apb.read(cfg_addr) : 0;
         if (!((cfg >> 16) & 1)) {
-          co_await fw_complete(tag, ST_INVALID_QID, 0);
+          co_await fw_complete(tag, ST_INVALID_QID, 0, epoch);
           break;
         }
         co_await apb.write(cfg_addr, cfg & ~(1u << 16));
@@ -906,16 +924,17 @@ class Env {
           for (;;) {
             uint32_t o = co_await apb.read(f_sq(q, QF_OUTSTANDING));
             if (o == 0) break;
+            if (epoch != fw_epoch) co_return;
             co_await cycles(16);
           }
         }
-        co_await fw_complete(tag, ST_OK, 0);
+        co_await fw_complete(tag, ST_OK, 0, epoch);
         break;
       }
       case 0x08: {
         unsigned asq = dw[10] & 0xffff, acid = dw[10] >> 16;
         if (asq == 0) {
-          co_await fw_complete(tag, ST_OK, 1);
+          co_await fw_complete(tag, ST_OK, 1, epoch);
           break;
         }
         co_await until([this] { return abort_free_ != 0; });
@@ -927,19 +946,23 @@ class Env {
         for (;;) {
           st = co_await apb.read(f_abort_ctrl(slot));
           if (st & 2) break;
+          if (epoch != fw_epoch) {
+            abort_free_ |= 1u << slot;
+            co_return;
+          }
           co_await cycles(16);
         }
         co_await apb.write(f_abort_ctrl(slot), 2);
         abort_free_ |= 1u << slot;
-        co_await fw_complete(tag, ST_OK, (st & 4) ? 0 : 1);
+        co_await fw_complete(tag, ST_OK, (st & 4) ? 0 : 1, epoch);
         break;
       }
       case 0x0c:
         co_await apb.write(F_MB_HOLD, tag | 1u << 31);
-        held_tags.push_back(tag);
+        if (epoch == fw_epoch) held_tags.push_back(tag);
         break;
       default:
-        co_await fw_complete(tag, ST_INVALID_OPCODE, 0);
+        co_await fw_complete(tag, ST_INVALID_OPCODE, 0, epoch);
     }
   }
 

@@ -14,7 +14,7 @@ using namespace tb;
 
 int main(int argc, char** argv) {
   std::string name;
-  uint64_t seed = 1, max_cycles = 0;
+  uint64_t seed = 1, max_cycles = 0, scale = 1;
   int init = 2;
   for (int i = 1; i < argc; i++) {
     if (!std::strcmp(argv[i], "--test") && i + 1 < argc) {
@@ -23,6 +23,8 @@ int main(int argc, char** argv) {
       seed = std::strtoull(argv[++i], nullptr, 0);
     } else if (!std::strcmp(argv[i], "--max-cycles") && i + 1 < argc) {
       max_cycles = std::strtoull(argv[++i], nullptr, 0);
+    } else if (!std::strcmp(argv[i], "--scale") && i + 1 < argc) {
+      scale = std::strtoull(argv[++i], nullptr, 0);
     } else if (!std::strcmp(argv[i], "--init") && i + 1 < argc) {
       // 0 all zeros, 1 all ones, 2 random (the default)
       init = std::atoi(argv[++i]);
@@ -51,6 +53,8 @@ int main(int argc, char** argv) {
     Env env(ctx, name);
     default_namespaces(env);
     if (max_cycles) env.max_cycles = max_cycles;
+    env.length_scale = scale ? scale : 1;
+    if (!max_cycles) env.max_cycles *= env.length_scale;
     env.hard_reset(10);
     sched().spawn(env.fw_loop());
     sched().spawn(env.reaper());

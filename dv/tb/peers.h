@@ -522,6 +522,9 @@ class ApbMaster {
     co_await until([op = op.get()] { return op->done; });
   }
   bool idle() const { return q_.empty(); }
+  // Cycles the access on the bus has been waiting, and its address
+  uint64_t waiting(uint64_t now) const { return phase_ ? now - started_ : 0; }
+  uint32_t waiting_addr() const { return q_.empty() ? 0 : q_.front()->addr; }
   void reset() {
     for (auto& op : q_) op->done = op->err = true;
     q_.clear();
@@ -543,9 +546,12 @@ class ApbMaster {
     }
   }
 
-  void post_edge(uint64_t) {
+  void post_edge(uint64_t now) {
     Vtn_top* t = top;
-    if (phase_ == 0 && !q_.empty()) phase_ = 1;
+    if (phase_ == 0 && !q_.empty()) {
+      phase_ = 1;
+      started_ = now;
+    }
     t->apb_psel_i = phase_ != 0;
     t->apb_penable_i = phase_ == 2;
     if (phase_ != 0) {
@@ -559,6 +565,7 @@ class ApbMaster {
  private:
   std::deque<RegOpP> q_;
   int phase_ = 0;
+  uint64_t started_ = 0;
 };
 
 // Q-channel power controller, answers a wake in four cycles

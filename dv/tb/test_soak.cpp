@@ -919,8 +919,8 @@ TB_TEST(soak_reset) {
 }
 
 // Bursts of traffic with idle gaps: the idle hint must come, quiescence is
-// accepted between bursts and the next doorbell wakes the instance, while
-// requests that land in a burst may be denied or accepted
+// accepted between bursts and the next doorbell or a reset wakes the
+// instance, while requests that land in a burst may be denied or accepted
 TB_TEST(soak_power) {
   Soak s(env, {.max_pairs = 8, .churn = false, .power = true, .large_share = 0.1, .idle_thr = 32});
   if (!co_await s.bring_up()) co_return;
@@ -968,6 +968,13 @@ TB_TEST(soak_power) {
     }
     accepted_between++;
     co_await cycles(urand(10, 3000));
+
+    // Every third stop ends in a reset, which must wake the instance first
+    if (b % 3 == 2) {
+      EndKind kind = (EndKind)Soak::pick({END_CC, END_FLR, END_PIN});
+      if (!co_await s.end_epoch(kind)) co_return;
+      if (!co_await s.bring_up()) co_return;
+    }
   }
   std::printf("FIGURE soak_power bursts=%u accepted_between=%llu\n", bursts, (unsigned long long)accepted_between);
   co_await s.final_drain();

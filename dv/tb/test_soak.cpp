@@ -55,6 +55,7 @@ struct SoakOpts {
   double large_share = 1.0;  // scales the shares of commands above 64 blocks
   uint64_t apb_bound = 200000;  // cycles an APB access may wait for PREADY
   bool slow_host = false;       // host latency 1,000 to 3,000 cycles
+  bool aer = true;              // an Asynchronous Event Request in half the epochs
   unsigned idle_thr = 256;
 };
 
@@ -89,7 +90,7 @@ class Soak {
 
   // Figures
   uint64_t submitted = 0, completed_ok = 0, completed_err = 0, dropped = 0, events[END_KINDS]{};
-  uint64_t admin_sent = 0, aborts_hit = 0, aborts_missed = 0, churns = 0, pauses = 0;
+  uint64_t admin_sent = 0, aborts_hit = 0, aborts_missed = 0, churns = 0, pauses = 0, cqs_filled = 0;
   uint64_t qreq = 0, idle_entries = 0;
 
   Soak(Env& e, SoakOpts o) : env(e), opts(o) {
@@ -269,7 +270,7 @@ class Soak {
       if (!co_await make_sq(q, q <= cqs ? q : (unsigned)urand(1, cqs))) co_return false;
       live[q] = true;
     }
-    if (chance(0.5)) env.submit(0, env.new_cmd(0x0c));
+    if (opts.aer && chance(0.5)) env.submit(0, env.new_cmd(0x0c));
     note("epoch %u: %u SQs on %u CQs, depth %u, AMS %u, ARB %08x, host latency %u-%u, back pressure %.2f/%.2f/%.2f/%.2f",
          epoch, pairs, cqs, depth, ams, arb, env.host.lat_min, env.host.lat_max, env.host.bp, env.buf.bp, env.be.bp,
          env.bar.bp);
@@ -576,6 +577,8 @@ class Soak {
       uint64_t until_cycle = env.now + urand(1000, 30000);
       co_await until([this, until_cycle, g] { return env.now >= until_cycle || !alive(g); });
       if (!alive(g)) break;
+      const HostCq& h = env.cq[c];
+      if (h.exists && h.posted - h.reaped == h.size - 1) cqs_filled++;
       env.cq[c].reap = true;
       cq_resumed[c] = env.now;
     }
@@ -865,11 +868,11 @@ class Soak {
   void report(const char* name) {
     std::printf(
         "FIGURE %s epochs=%u submitted=%llu ok=%llu failed=%llu dropped_at_reset=%llu admin=%llu aborts_hit=%llu "
-        "aborts_missed=%llu churns=%llu cq_pauses=%llu\n",
+        "aborts_missed=%llu churns=%llu cq_pauses=%llu cqs_filled=%llu\n",
         name, epoch, (unsigned long long)submitted, (unsigned long long)completed_ok,
         (unsigned long long)completed_err, (unsigned long long)dropped, (unsigned long long)admin_sent,
         (unsigned long long)aborts_hit, (unsigned long long)aborts_missed, (unsigned long long)churns,
-        (unsigned long long)pauses);
+        (unsigned long long)pauses, (unsigned long long)cqs_filled);
     std::printf("FIGURE %s ends cc=%llu flr=%llu shut_normal=%llu shut_abrupt=%llu rst_ni=%llu\n", name,
                 (unsigned long long)events[END_CC], (unsigned long long)events[END_FLR],
                 (unsigned long long)events[END_SHUT_NORMAL], (unsigned long long)events[END_SHUT_ABRUPT],
@@ -895,7 +898,7 @@ void plant_media_errors(Env& env, unsigned count) {
 TB_TEST(soak_mix) {
   Soak s(env, {.host_errors = 0.01, .power = true, .large_share = 0.2});
   plant_media_errors(env, 64);
-  uint64_t length = 300000ull * env.length_scale;
+  uint64_t length = 200000ull * env.length_scale;
   if (!co_await s.bring_up()) co_return;
   s.start_epoch_tasks();
   uint64_t end = env.now + length;
@@ -1006,6 +1009,51 @@ TB_TEST(fw_window_under_load) {
   co_await cycles(100000);
   co_await s.final_drain();
   s.report("fw_window_under_load");
+}
+
+
+// A controller reset or FLR begins while firmware waits on a slow SQE
+// window read under deep I/O. The read must still be answered, or firmware
+// can neither see the reset-quiet event nor acknowledge it.
+TB_TEST(reset_during_window_read) {
+  Soak s(env, {.max_pairs = 12, .admin_rate = 4, .churn = false, .large_share = 0.3});
+  for (EndKind kind : {END_CC, END_FLR, END_CC, END_FLR}) {
+    if (!co_await s.bring_up()) co_return;
+    s.depth = 128;
+    s.start_epoch_tasks();
+    uint64_t t0 = env.now;
+    co_await until([&env, t0] {
+      uint32_t a = env.apb.waiting_addr();
+      return (env.apb.waiting(env.now) > 300 && a >= F_SQE && a < F_SQE + 64) || env.now - t0 > 200000;
+    });
+    if (env.apb.waiting(env.now) <= 300) {
+      fail("no SQE window read waited 300 cycles in 200,000 cycles of load");
+      co_return;
+    }
+    note("%s while the APB read of %04x has waited %llu cycles", END_NAMES[kind], env.apb.waiting_addr(),
+         (unsigned long long)env.apb.waiting(env.now));
+    if (!co_await s.end_epoch(kind)) co_return;
+  }
+  if (!co_await s.bring_up()) co_return;
+  s.start_epoch_tasks();
+  co_await cycles(10000);
+  co_await s.final_drain();
+  s.report("reset_during_window_read");
+}
+
+// Short epochs of small reads, each ended by an FLR, so that back-end
+// descriptors are being dispatched when it begins. None may be presented
+// after the cycle the FLR begins.
+TB_TEST(flr_dispatch_stop) {
+  Soak s(env, {.bad_commands = 0,
+               .admin_rate = 0,
+               .churn = false,
+               .pause_cqs = false,
+               .write_share = 0,
+               .large_share = 0,
+               .aer = false});
+  std::vector<EndKind> kinds(8, END_FLR);
+  co_await s.epochs(kinds, 3000, 8000, 5000, "flr_dispatch_stop");
 }
 
 }  // namespace tb

@@ -782,12 +782,13 @@ class Soak {
       uint32_t cur = co_await env.bar.read(R_CC);
       begin = co_await write_cc((cur & ~(3u << 14)) | (abrupt ? 2u : 1u) << 14);
       if (abrupt) env.host.stop_reads_from(begin);
-      uint64_t t0 = env.now;
+      // A normal shutdown moves the data of every fetched command first
+      uint64_t t0 = env.now, limit = bound_now();
       for (;;) {
         uint32_t v = co_await csts();
         if (((v >> 2) & 3) == 2) break;
-        if (env.now - t0 > 400000) {
-          fail("%s: CSTS.SHST not complete after 400,000 cycles", what);
+        if (env.now - t0 > limit) {
+          fail("%s: CSTS.SHST not complete after %llu cycles", what, (unsigned long long)limit);
           dump_outstanding();
           co_return false;
         }

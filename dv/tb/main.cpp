@@ -47,7 +47,8 @@ int main(int argc, char** argv) {
   ctx->randSeed((int)(seed & 0x7fffffff));
   ctx->errorLimit(1000000);
   ctx->fatalOnError(false);
-  rng().seed(seed * 0x9e3779b97f4a7c15ull + std::hash<std::string>()(name));
+  rng().seed(seed * 0x9e3779b97f4a7c15ull + std::hash<std::string>()(def->stream ? def->stream : name));
+  if (def->scale > 1) scale = def->scale;
 
   {
     Env env(ctx, name);

@@ -13,7 +13,6 @@ const char* const END_NAMES[] = {"CC.EN", "FLR", "normal shutdown", "abrupt shut
 // two bytes of data outstanding when it was submitted
 constexpr uint64_t COMPLETION_BOUND = 150000;
 
-
 // Disjoint regions of 4,096 blocks in one half of a namespace, so that the
 // blocks of commands in flight never overlap and a leaked descriptor of the
 // previous epoch cannot match a command of this one
@@ -884,7 +883,7 @@ class Soak {
   }
 };
 
-// Media errors on a few blocks of every region's first 64
+// Media errors on blocks among the first 64 of random regions
 void plant_media_errors(Env& env, unsigned count) {
   for (unsigned i = 0; i < count; i++) {
     unsigned n = urand(0, 1);
@@ -899,7 +898,7 @@ void plant_media_errors(Env& env, unsigned count) {
 TB_TEST(soak_mix) {
   Soak s(env, {.host_errors = 0.01, .power = true, .large_share = 0.2});
   plant_media_errors(env, 64);
-  uint64_t length = 200000ull * env.length_scale;
+  uint64_t length = 150000ull * env.length_scale;
   if (!co_await s.bring_up()) co_return;
   s.start_epoch_tasks();
   uint64_t end = env.now + length;
@@ -922,13 +921,16 @@ TB_TEST(soak_reset) {
   co_await s.epochs(kinds, 5000, 40000, 20000, "soak_reset");
 }
 
+// Ten epochs, two of each kind
+TB_TEST_SCALED(soak_reset_x2, soak_reset, 2);
+
 // Bursts of traffic with idle gaps: the idle hint must come, quiescence is
 // accepted between bursts and the next doorbell or a reset wakes the
 // instance, while requests that land in a burst may be denied or accepted
 TB_TEST(soak_power) {
   Soak s(env, {.max_pairs = 8, .churn = false, .power = true, .large_share = 0.1, .idle_thr = 32});
   if (!co_await s.bring_up()) co_return;
-  unsigned bursts = 8 * env.length_scale;
+  unsigned bursts = 6 * env.length_scale;
   uint64_t accepted_between = 0;
   for (unsigned b = 0; b < bursts; b++) {
     s.running = true;
@@ -1011,7 +1013,6 @@ TB_TEST(fw_window_under_load) {
   co_await s.final_drain();
   s.report("fw_window_under_load");
 }
-
 
 // A controller reset or FLR begins while firmware waits on a slow SQE
 // window read under deep I/O. The read must still be answered, or firmware

@@ -5,21 +5,29 @@
 
 namespace tb {
 
+// A test may run another's body longer. It then draws the same random
+// stream as that test, so NAME --seed N equals BASE --seed N --scale K.
 struct TestDef {
   const char* name;
   Task<> (*body)(Env&);
+  const char* stream = nullptr;
+  unsigned scale = 1;
 };
 
 std::vector<TestDef>& registry();
 
 struct Register {
-  Register(const char* name, Task<> (*body)(Env&)) { registry().push_back({name, body}); }
+  Register(const char* name, Task<> (*body)(Env&), const char* stream = nullptr, unsigned scale = 1) {
+    registry().push_back({name, body, stream, scale});
+  }
 };
 
 #define TB_TEST(name)                                  \
   static Task<> test_##name(Env& env);                 \
   static Register register_##name(#name, test_##name); \
   static Task<> test_##name(Env& env)
+
+#define TB_TEST_SCALED(name, base, scale) static Register register_##name(#name, test_##base, #base, scale)
 
 // Namespaces every test starts with
 inline void default_namespaces(Env& env) {

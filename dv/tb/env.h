@@ -459,7 +459,14 @@ class Env {
     size_t npages = (o.offset + len + 4095) / 4096;
     c.pages.clear();
     if (o.contiguous) {
-      uint64_t first = alloc_page(DATA_REGION);
+      // The pages after the first must be free as well
+      uint64_t first = 0;
+      for (bool free = false; !free;) {
+        first = alloc_page(DATA_REGION);
+        free = true;
+        for (size_t i = 1; i < npages; i++) free &= !used_pages_.count(first + 4096 * i);
+        if (!free) free_page(first);
+      }
       for (size_t i = 0; i < npages; i++) {
         uint64_t p = first + 4096 * i;
         used_pages_.insert(p);

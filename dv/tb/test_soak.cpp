@@ -921,8 +921,8 @@ TB_TEST(soak_reset) {
   co_await s.epochs(kinds, 5000, 40000, 20000, "soak_reset");
 }
 
-// Ten epochs, two of each kind
-TB_TEST_SCALED(soak_reset_x2, soak_reset, 2);
+// Twenty epochs, four of each kind
+TB_TEST_SCALED(soak_reset_x4, soak_reset, 4);
 
 // Bursts of traffic with idle gaps: the idle hint must come, quiescence is
 // accepted between bursts and the next doorbell or a reset wakes the

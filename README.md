@@ -132,10 +132,9 @@ The other eight units have not been laid out yet (see the known issues).
 | The gate-level top-level test (`make -C syn gl_test`) does not pass. | On the current netlist the clock-gate enables of tn_cmd and tn_dma become unknown during the host reads of the Write and the run stops at the watchdog. On an earlier netlist the Write completed with its CQE and MSI-X, and then buffer write addresses had unknown bits. Whether the unknowns come from the design (a flop without reset) or from the zero-delay simulation of gated clocks is not known yet. |
 | A doorbell on another queue gets its SQE while the buffer write channel is held, but its command is not dispatched until the channel moves again (`dispatch_under_write_hold`, a listed failing test). | tn_cmd dispatches in order, and the write chunks of a 128 KiB command ahead of it wait for tn_dma, whose chunk table stays full while buffer writes are held. |
 | After a controller reset or FLR begins, buffer bursts and host data writes of chunks under way still start for a few cycles (`reset_buffer_quiet`, a listed failing test). | The interface specification says the buffer master and the host data writes issue nothing new after step 1. Every such burst ends before the reset goes quiet, so no data reaches the host or the buffer after it. |
-| Right after a controller reset under load, the data of one Read was written to a host page of another Read, a page that only the other Read's PRP list names (`soak_reset_x2` seed 503, a listed failing test). | Data corruption, cause not yet found. It blocks the release. |
 | A controller reset or FLR that begins while firmware waits on a read of the admin SQE window never completes (`reset_during_window_read`, a listed failing test). | The read is never answered, and firmware needs the APB bus to see the reset-quiet event and acknowledge it. This is a hang, and it blocks the release. |
 | An APB read of the admin SQE window can wait for PREADY for thousands of cycles under deep I/O, 42,329 at most so far (`fw_window_under_load`, a listed failing test). | The specification allows several cycles. Admin commands are slowed while the command path is loaded, and the APB bus is held meanwhile. |
-| A back-end descriptor can be presented one cycle after an FLR began, after the cancel-all was taken (`soak_reset` seed 102 with `--scale 4`). | The specification has dispatch stop at once. The descriptor is still answered before the reset goes quiet. `flr_dispatch_stop` checks the same rule but has not caught it. |
+| A back-end descriptor can be presented one cycle after an FLR began, after the cancel-all was taken (`soak_reset_x4` seed 102, a listed failing test). | The specification has dispatch stop at once. The descriptor is still answered before the reset goes quiet. `flr_dispatch_stop` checks the same rule but has not caught it. |
 | The cross-unit invariants are proved by bounded checks, except the MSI-X-after-CQE rule of tn_irq and the reserve bound, which hold at every depth. | The tag-life argument joins unit proofs of depth 10 to 16 and holds to 10 cycles, which does not reach a back-end completion or a data move. `dv/formal/README.rst` gives each depth and what it covers. |
 | A CQE's SQHD covering its own entry rests on a pipeline margin of one cycle. | The fetch-done reaches the queue table two cycles after the last beat and tn_cq reads the head at least two cycles after it takes the completion. A checker bound into every top-level test asserts the rule. |
 | One CQ drains one parked entry per pipeline round trip (about 7 cycles). | Drain rate only. Drain-ready CQs take turns. |

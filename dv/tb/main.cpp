@@ -14,7 +14,7 @@ using namespace tb;
 
 int main(int argc, char** argv) {
   std::string name;
-  uint64_t seed = 1, max_cycles = 0;
+  uint64_t seed = 1, max_cycles = 0, scale = 1;
   int init = 2;
   for (int i = 1; i < argc; i++) {
     if (!std::strcmp(argv[i], "--test") && i + 1 < argc) {
@@ -23,6 +23,8 @@ int main(int argc, char** argv) {
       seed = std::strtoull(argv[++i], nullptr, 0);
     } else if (!std::strcmp(argv[i], "--max-cycles") && i + 1 < argc) {
       max_cycles = std::strtoull(argv[++i], nullptr, 0);
+    } else if (!std::strcmp(argv[i], "--scale") && i + 1 < argc) {
+      scale = std::strtoull(argv[++i], nullptr, 0);
     } else if (!std::strcmp(argv[i], "--init") && i + 1 < argc) {
       // 0 all zeros, 1 all ones, 2 random (the default)
       init = std::atoi(argv[++i]);
@@ -45,12 +47,15 @@ int main(int argc, char** argv) {
   ctx->randSeed((int)(seed & 0x7fffffff));
   ctx->errorLimit(1000000);
   ctx->fatalOnError(false);
-  rng().seed(seed * 0x9e3779b97f4a7c15ull + std::hash<std::string>()(name));
+  rng().seed(seed * 0x9e3779b97f4a7c15ull + std::hash<std::string>()(def->stream ? def->stream : name));
+  if (def->scale > 1) scale = def->scale;
 
   {
     Env env(ctx, name);
     default_namespaces(env);
     if (max_cycles) env.max_cycles = max_cycles;
+    env.length_scale = scale ? scale : 1;
+    if (!max_cycles) env.max_cycles *= env.length_scale;
     env.hard_reset(10);
     sched().spawn(env.fw_loop());
     sched().spawn(env.reaper());

@@ -226,6 +226,194 @@ module tn_hif_fv
     end
   end
 
+  // ------------------------------------------------------------------
+  // Induction invariants
+  // ------------------------------------------------------------------
+  // These tie the checker's queues and our writers to the request ring and
+  // the W FIFO of tn_hif_wr, so that the order rules close by induction.
+  // They read both by hierarchical name, so a renamed signal fails the task
+  // at elaboration. The ring pointers carry a wrap bit.
+  localparam int unsigned RING = 4;
+  localparam int unsigned WRITERS = 3;
+
+  typedef logic [2:0] ring_ptr_t;
+  typedef logic [1:0] ring_idx_t;
+
+  typedef struct packed {
+    data_t data;
+    strb_t strb;
+    logic  last;
+  } w_entry_t;
+
+  ring_ptr_t accept_ptr, aw_ptr, w_ptr;
+  ring_ptr_t wait_aw, wait_w, ring_used;
+  ring_idx_t [RING-1:0] ring_slot;
+  logic [RING-1:0][1:0] ring_client;
+  haddr_t [RING-1:0] ring_addr;
+  blen_t [RING-1:0] ring_len;
+
+  assign accept_ptr = u_hif.u_wr.accept_ptr_q;
+  assign aw_ptr = u_hif.u_wr.aw_ptr_q;
+  assign w_ptr = u_hif.u_wr.w_ptr_q;
+  assign wait_aw = accept_ptr - aw_ptr;
+  assign wait_w = aw_ptr - w_ptr;
+  assign ring_used = accept_ptr - w_ptr;
+
+  // Ring entries in age order from the W pointer
+  always_comb begin
+    for (int unsigned k = 0; k < RING; k++) begin
+      ring_slot[k] = ring_idx_t'(w_ptr) + ring_idx_t'(k);
+      ring_client[k] = 2'(u_hif.u_wr.ring_client_q[ring_slot[k]]);
+      ring_addr[k] = u_hif.u_wr.ring_addr_q[ring_slot[k]];
+      ring_len[k] = u_hif.u_wr.ring_len_q[ring_slot[k]];
+    end
+  end
+
+  // W FIFO entries in order, with the burst of the checker's issued queue
+  // and the client beat each one stands for
+  logic [1:0] w_count;
+  w_entry_t [1:0] w_entry;
+  logic [1:0] w_held, w_last;
+  logic [1:0] w_burst, w_pos;
+  logic [1:0][1:0] w_client;
+  blen_t [1:0] w_index;
+  logic [1:0] w_closed;
+
+  always_comb begin
+    w_count = u_hif.u_wr.u_w_fifo.count_q;
+    w_entry[0] = u_hif.u_wr.u_w_fifo.mem_q[u_hif.u_wr.u_w_fifo.rptr_q];
+    w_entry[1] = u_hif.u_wr.u_w_fifo.mem_q[!u_hif.u_wr.u_w_fifo.rptr_q];
+    w_held = {w_count == 2'd2, w_count != '0};
+    w_last = {w_entry[1].last, w_entry[0].last};
+    w_burst[0] = 1'b0;
+    w_burst[1] = w_last[0];
+    w_index[0] = u_chk.w_idx_q;
+    w_index[1] = w_last[0] ? '0 : u_chk.w_idx_q + 1'b1;
+    for (int unsigned j = 0; j < 2; j++) begin
+      w_client[j] = u_chk.iss_q[w_burst[j]].client;
+    end
+    w_pos[0] = 1'b0;
+    w_pos[1] = w_client[1] == w_client[0];
+    w_closed = 2'(w_held[0] && w_last[0]) + 2'(w_held[1] && w_last[1]);
+  end
+
+  // Stored beats and addresses keep the zeros of the writers' labels, which
+  // spares the solver the full lanes
+  logic narrow_ok;
+
+  always_comb begin
+    narrow_ok = 1'b1;
+    for (int unsigned j = 0; j < 2; j++) begin
+      if (w_held[j]) begin
+        narrow_ok &= w_entry[j].data[DATA_W-1:LANE_BITS] == '0 && w_entry[j].strb[STRB_W-1:2] == '0;
+      end
+    end
+    for (int unsigned c = 0; c < WRITERS; c++) begin
+      for (int unsigned k = 0; k < 4; k++) begin
+        if (3'(k) < u_chk.beat_cnt_q[c]) begin
+          narrow_ok &= u_chk.beat_q[c][k].data[DATA_W-1:LANE_BITS] == '0
+              && u_chk.beat_q[c][k].strb[STRB_W-1:2] == '0;
+        end
+      end
+    end
+    for (int unsigned k = 0; k < RING; k++) begin
+      if (ring_ptr_t'(k) < ring_used) begin
+        narrow_ok &= ring_addr[k][62:16] == '0;
+      end
+    end
+    for (int unsigned k = 0; k < 8; k++) begin
+      if (4'(k) < u_chk.acc_cnt_q) begin
+        narrow_ok &= u_chk.acc_q[k].req.addr[62:16] == '0;
+      end
+      if (4'(k) < u_chk.iss_cnt_q) begin
+        narrow_ok &= u_chk.iss_q[k].req.addr[62:16] == '0;
+      end
+    end
+  end
+
+  logic ring_ok, queue_ok, fifo_ok, writer_ok;
+
+  always_comb begin
+    ring_ok = ring_used <= ring_ptr_t'(RING) && wait_w <= ring_used
+        && u_chk.acc_cnt_q == 4'(wait_aw) && u_chk.iss_cnt_q == 4'(wait_w) + 4'(w_closed)
+        && w_count <= 2'd2
+        && u_hif.u_wr.u_w_fifo.wptr_q == (u_hif.u_wr.u_w_fifo.rptr_q ^ w_count[0]);
+    for (int unsigned k = 0; k < RING; k++) begin
+      if (ring_ptr_t'(k) < ring_used) begin
+        ring_ok &= ring_client[k] < 2'(WRITERS);
+      end
+    end
+
+    // Accepted requests from the AW pointer, issued bursts from the W pointer
+    queue_ok = 1'b1;
+    for (int unsigned k = 0; k < RING; k++) begin
+      if (ring_ptr_t'(k) < wait_aw) begin
+        queue_ok &= u_chk.acc_q[k].client == ring_client[ring_idx_t'(wait_w) + ring_idx_t'(k)]
+            && u_chk.acc_q[k].req.addr == ring_addr[ring_idx_t'(wait_w) + ring_idx_t'(k)]
+            && u_chk.acc_q[k].req.len == ring_len[ring_idx_t'(wait_w) + ring_idx_t'(k)];
+      end
+      if (ring_ptr_t'(k) < wait_w) begin
+        queue_ok &= u_chk.iss_q[3'(k) + 3'(w_closed)].client == ring_client[k]
+            && u_chk.iss_q[3'(k) + 3'(w_closed)].req.addr == ring_addr[k]
+            && u_chk.iss_q[3'(k) + 3'(w_closed)].req.len == ring_len[k];
+      end
+    end
+    queue_ok &= u_chk.iss_cnt_q != '0 || u_chk.w_idx_q == '0;
+    queue_ok &= u_chk.iss_cnt_q == '0 || u_chk.w_idx_q <= u_chk.iss_q[0].req.len;
+
+    // Each FIFO entry is the next client beat of its burst, and the RTL beat
+    // count is the number of entries taken for the burst at the W pointer
+    fifo_ok = 1'b1;
+    for (int unsigned j = 0; j < 2; j++) begin
+      if (w_held[j]) begin
+        fifo_ok &= u_chk.iss_cnt_q > 4'(w_burst[j]) && w_client[j] < 2'(WRITERS)
+            && w_entry[j].last == (w_index[j] == u_chk.iss_q[w_burst[j]].req.len)
+            && w_index[j] <= u_chk.iss_q[w_burst[j]].req.len
+            && u_chk.beat_q[w_client[j]][w_pos[j]].data == w_entry[j].data
+            && u_chk.beat_q[w_client[j]][w_pos[j]].strb == w_entry[j].strb;
+      end
+    end
+    for (int unsigned c = 0; c < WRITERS; c++) begin
+      fifo_ok &= u_chk.beat_cnt_q[c] == 3'(w_held[0] && w_client[0] == 2'(c))
+          + 3'(w_held[1] && w_client[1] == 2'(c));
+    end
+    if (w_closed == '0) begin
+      fifo_ok &= u_hif.u_wr.beat_q == u_chk.w_idx_q + blen_t'(w_count);
+      fifo_ok &= (u_chk.w_idx_q == '0 && w_count == '0) || wait_w != '0;
+    end else if (w_held[1] && w_last[0] && !w_last[1]) begin
+      fifo_ok &= u_hif.u_wr.beat_q == 4'd1 && wait_w != '0;
+    end else begin
+      fifo_ok &= u_hif.u_wr.beat_q == '0;
+    end
+
+    // Each writer's open requests are its ring entries in order, and its
+    // beat index counts the beats taken of the one at the W pointer
+    writer_ok = 1'b1;
+    for (int unsigned c = 0; c < WRITERS; c++) begin
+      logic [2:0] rank;
+      rank = '0;
+      for (int unsigned k = 0; k < RING; k++) begin
+        if (ring_ptr_t'(k) < ring_used && ring_client[k] == 2'(c)) begin
+          writer_ok &= rank < 3'(PEND_MAX) && pend_len_q[c][rank[0]] == ring_len[k];
+          rank = rank + 1'b1;
+        end
+      end
+      writer_ok &= 3'(pend_q[c]) == rank;
+      writer_ok &= beat_idx_q[c] == ((ring_used != '0 && ring_client[0] == 2'(c)) ?
+          u_hif.u_wr.beat_q : '0);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      RingMatchesCounts : assert (ring_ok);
+      QueuesMatchRing : assert (queue_ok);
+      WFifoMatchesBeats : assert (fifo_ok);
+      WritersMatchRing : assert (writer_ok);
+      StoredLanesNarrow : assert (narrow_ok);
+    end
+  end
+
   // Reset in the first cycle only
   tn_fv_reset u_reset (
       .clk_i (clk_i),

@@ -260,6 +260,20 @@ module tn_cq_fv
       .hwrb_ready_i(hwrb_ready_i)
   );
 
+  // Uses of each tag, which go into the CID above the tag number
+  localparam int unsigned TIDX_W = $clog2(NUM_TAGS);
+  localparam int unsigned USE_W = 3;
+
+  logic [NUM_TAGS-1:0][USE_W-1:0] use_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      use_q <= '0;
+    end else if (cinfo_valid_i && 32'(cinfo_i.tag) < NUM_TAGS) begin
+      use_q[TIDX_W'(cinfo_i.tag)] <= use_q[TIDX_W'(cinfo_i.tag)] + 1'b1;
+    end
+  end
+
   // Reset in the first cycle only
   tn_fv_reset u_reset (
       .clk_i (clk_i),
@@ -268,9 +282,12 @@ module tn_cq_fv
 
   always_comb begin
     if (rst_ni) begin
-      // CIDs kept unique among commands in flight by tying them to the tag
+      // CIDs kept unique among commands in flight by the tag and its use
+      // count. A tag alone is not enough, because tn_cq can return a tag once
+      // tn_hif has taken its CQE request and before the CQE beat, and tn_sqf
+      // can hand it out again while that beat waits.
       assume (!cinfo_valid_i || (32'(cinfo_i.info.sqid) < NUM_Q && 32'(cinfo_i.info.cqid) < NUM_Q
-          && cinfo_i.info.cid == cid_t'(cinfo_i.tag)));
+          && cinfo_i.info.cid == cid_t'({use_q[TIDX_W'(cinfo_i.tag)], TIDX_W'(cinfo_i.tag)})));
 
       // Queue table answers in order, one cycle or more after the request
       assume (!cqp_ready_i || post_cnt_q < OPEN_W'(OPEN_MAX));

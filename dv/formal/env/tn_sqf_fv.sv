@@ -168,6 +168,321 @@ module tn_sqf_fv
       .tag_free_i      (tag_free_i)
   );
 
+  // ------------------------------------------------------------------
+  // Induction invariants
+  // ------------------------------------------------------------------
+  // These tie the tag checker to the free lists, and the free lists to the
+  // reserve accounting of the fetch table, so that the tag rules close by
+  // induction. They read tn_sqf by hierarchical name, so a renamed signal
+  // fails the task at elaboration. Sums are kept narrow for the solver.
+  localparam int unsigned POOL_RAM = NUM_IO_TAGS;
+  localparam int unsigned RD_SLOTS = FETCH_ENTRIES;
+
+  typedef logic [5:0] num_t;
+  typedef logic [7:0] owed_t;
+
+  function automatic num_t pool_size(int unsigned p);
+    return (p == 0) ? num_t'(ADMIN_TAGS) : num_t'(NUM_IO_TAGS);
+  endfunction
+
+  function automatic num_t pool_base(int unsigned p);
+    return (p == 0) ? num_t'(0) : num_t'(ADMIN_TAGS);
+  endfunction
+
+  // Distance from a ring read pointer to a slot
+  function automatic num_t ring_dist(num_t slot, num_t rptr, num_t size);
+    return (slot >= rptr) ? slot - rptr : slot + size - rptr;
+  endfunction
+
+  // Set bits without a carry chain, which the solver handles far better
+  function automatic logic at_most_one(logic [31:0] bits);
+    logic seen, twice;
+    seen  = 1'b0;
+    twice = 1'b0;
+    for (int unsigned k = 0; k < 32; k++) begin
+      twice |= seen && bits[k];
+      seen  |= bits[k];
+    end
+    return !twice;
+  endfunction
+
+  // Free list of each pool, padded to the size of the I/O pool
+  num_t [1:0] pool_init, pool_wptr, pool_rptr, pool_stored, pool_heads;
+  logic [1:0] pool_pending, pool_avail;
+  tag_t [1:0] pool_rdata;
+  tag_t [1:0][1:0] pool_head;
+  tag_t [1:0][POOL_RAM-1:0] pool_word;
+
+  always_comb begin
+    pool_init = {num_t'(u_sqf.u_io_tags.init_q), num_t'(u_sqf.u_admin_tags.init_q)};
+    pool_wptr = {num_t'(u_sqf.u_io_tags.wptr_q), num_t'(u_sqf.u_admin_tags.wptr_q)};
+    pool_rptr = {num_t'(u_sqf.u_io_tags.rptr_q), num_t'(u_sqf.u_admin_tags.rptr_q)};
+    pool_stored = {num_t'(u_sqf.u_io_tags.stored_q), num_t'(u_sqf.u_admin_tags.stored_q)};
+    pool_heads = {num_t'(u_sqf.u_io_tags.head_count_q), num_t'(u_sqf.u_admin_tags.head_count_q)};
+    pool_pending = {u_sqf.u_io_tags.read_pending_q, u_sqf.u_admin_tags.read_pending_q};
+    pool_avail = {u_sqf.u_io_tags.avail_o, u_sqf.u_admin_tags.avail_o};
+    pool_rdata = {u_sqf.u_io_tags.ram_rdata, u_sqf.u_admin_tags.ram_rdata};
+    pool_head = {u_sqf.u_io_tags.head_q, u_sqf.u_admin_tags.head_q};
+    pool_word = '0;
+    for (int unsigned k = 0; k < ADMIN_TAGS; k++) begin
+      pool_word[0][k] = u_sqf.u_admin_tags.u_ram.g_flop.mem_q[k];
+    end
+    for (int unsigned k = 0; k < NUM_IO_TAGS; k++) begin
+      pool_word[1][k] = u_sqf.u_io_tags.u_ram.g_flop.mem_q[k];
+    end
+  end
+
+  // Where each tag is: in a free list, in the SQE registers or with the checker
+  function automatic logic in_range(tag_t tag, int unsigned p);
+    return tag >= tag_t'(pool_base(p)) && tag < tag_t'(pool_base(p) + pool_size(p));
+  endfunction
+
+  // One bit per place a tag can be in: the checker's out or done state, the
+  // two SQE registers, the counter range, the two head flops, the RAM read in
+  // flight and each RAM word
+  localparam int unsigned PLACES = 7 + POOL_RAM;
+
+  logic [NUM_TAGS-1:0][PLACES-1:0] tag_where;
+  logic [1:0][POOL_RAM-1:0] pool_held;
+  logic [1:0] pool_shape_ok, pool_range_ok;
+
+  always_comb begin
+    for (int unsigned p = 0; p < 2; p++) begin
+      pool_range_ok[p] = 1'b1;
+      pool_shape_ok[p] = pool_init[p] <= pool_size(p) && pool_stored[p] <= pool_size(p)
+          && pool_rptr[p] < pool_size(p) && pool_wptr[p] < pool_size(p)
+          && pool_heads[p] + num_t'(pool_pending[p]) <= 5'd2
+          && (pool_stored[p] == '0 || pool_heads[p] + num_t'(pool_pending[p]) == 5'd2)
+          && ring_dist(pool_wptr[p], pool_rptr[p], pool_size(p))
+          == ((pool_stored[p] == pool_size(p)) ? '0 : pool_stored[p])
+          && u_sqf.avail_q[p] <= (TAG_W + 1)'(pool_size(p));
+      for (int unsigned k = 0; k < 2; k++) begin
+        if (num_t'(k) < pool_heads[p]) begin
+          pool_range_ok[p] &= in_range(pool_head[p][k], p);
+        end
+      end
+      if (pool_pending[p]) begin
+        pool_range_ok[p] &= in_range(pool_rdata[p], p);
+      end
+      for (int unsigned k = 0; k < POOL_RAM; k++) begin
+        pool_held[p][k] = num_t'(k) < pool_size(p)
+            && ring_dist(num_t'(k), pool_rptr[p], pool_size(p)) < pool_stored[p];
+        if (pool_held[p][k]) begin
+          pool_range_ok[p] &= in_range(pool_word[p][k], p);
+        end
+      end
+    end
+
+    for (int unsigned t = 0; t < NUM_TAGS; t++) begin
+      int unsigned p;
+      p = (t < ADMIN_TAGS) ? 0 : 1;
+      tag_where[t] = '0;
+      tag_where[t][0] = u_life.state_q[t] != 2'd0;
+      tag_where[t][1] = u_sqf.out_valid_q && u_sqf.out_q.tag == tag_t'(t);
+      tag_where[t][2] = u_sqf.spare_valid_q && u_sqf.spare_q.tag == tag_t'(t);
+      tag_where[t][3] = num_t'(t) - pool_base(p) >= pool_init[p];
+      tag_where[t][4] = pool_heads[p] != '0 && pool_head[p][0] == tag_t'(t);
+      tag_where[t][5] = pool_heads[p] == 5'd2 && pool_head[p][1] == tag_t'(t);
+      tag_where[t][6] = pool_pending[p] && pool_rdata[p] == tag_t'(t);
+      for (int unsigned k = 0; k < POOL_RAM; k++) begin
+        tag_where[t][7+k] = pool_held[p][k] && pool_word[p][k] == tag_t'(t);
+      end
+    end
+  end
+
+  // Tags of the SQE registers and of the pending completion info
+  function automatic logic in_pool_of(sqe_msg_t msg);
+    return 32'(msg.tag) < NUM_TAGS && (msg.sqid == '0) == (32'(msg.tag) < ADMIN_TAGS);
+  endfunction
+
+  function automatic logic kept_info(sqe_msg_t msg);
+    return u_life.info_q[4'(msg.tag)] && u_life.sqid_q[4'(msg.tag)] == msg.sqid
+        && u_life.cid_q[4'(msg.tag)] == msg.sqe[31:16];
+  endfunction
+
+  function automatic logic info_now(sqe_msg_t msg);
+    return u_sqf.cinfo_valid_q && u_sqf.cinfo_q.tag == msg.tag
+        && u_sqf.cinfo_q.info.sqid == msg.sqid && u_sqf.cinfo_q.info.cid == msg.sqe[31:16];
+  endfunction
+
+  logic out_ok, spare_ok, cinfo_ok, info_ok;
+
+  assign out_ok = !u_sqf.out_valid_q || (in_pool_of(u_sqf.out_q)
+      && (kept_info(u_sqf.out_q) || info_now(u_sqf.out_q)));
+  assign spare_ok = !u_sqf.spare_valid_q || (u_sqf.out_valid_q && in_pool_of(u_sqf.spare_q)
+      && (kept_info(u_sqf.spare_q) || info_now(u_sqf.spare_q)));
+  assign cinfo_ok = !u_sqf.cinfo_valid_q || (32'(u_sqf.cinfo_q.tag) < NUM_TAGS
+      && !u_life.info_q[4'(u_sqf.cinfo_q.tag)]
+      && ((u_sqf.out_valid_q && u_sqf.out_q.tag == u_sqf.cinfo_q.tag)
+      || (u_sqf.spare_valid_q && u_sqf.spare_q.tag == u_sqf.cinfo_q.tag)));
+
+  always_comb begin
+    info_ok = 1'b1;
+    for (int unsigned t = 0; t < NUM_TAGS; t++) begin
+      if (u_life.info_q[t]) begin
+        info_ok &= (u_sqf.out_valid_q && u_sqf.out_q.tag == tag_t'(t))
+            || (u_sqf.spare_valid_q && u_sqf.spare_q.tag == tag_t'(t));
+      end
+    end
+  end
+
+  // Tags each fetch entry still holds from its pool's count
+  owed_t [1:0] owed;
+  logic table_ok;
+
+  always_comb begin
+    owed = {owed_t'(u_sqf.avail_q[1]), owed_t'(u_sqf.avail_q[0])};
+    table_ok = 1'b1;
+    for (int unsigned i = 0; i < FETCH_ENTRIES; i++) begin
+      table_ok &= !u_sqf.listed_q[i] || u_sqf.used_q[i];
+      if (u_sqf.used_q[i] && !u_sqf.listed_q[i]) begin
+        table_ok &= u_sqf.max_q[i] <= 4'(MAX_FETCH);
+        owed[(u_sqf.qid_q[i] == '0)?0 : 1] += owed_t'(u_sqf.max_q[i]);
+      end
+      if (u_sqf.listed_q[i]) begin
+        table_ok &= u_sqf.count_q[i] != '0 && u_sqf.count_q[i] <= 4'(MAX_FETCH);
+        if (u_sqf.arrived_q[i]) begin
+          table_ok &= u_sqf.beat_q[i] == 4'({u_sqf.count_q[i], 1'b0});
+        end else begin
+          table_ok &= 5'(u_sqf.beat_q[i]) < {u_sqf.count_q[i], 1'b0};
+          owed[(u_sqf.qid_q[i] == '0)?0 : 1] +=
+              owed_t'(u_sqf.count_q[i]) - owed_t'(u_sqf.beat_q[i] >> 1);
+        end
+      end
+    end
+    if (u_sqf.b1_valid_q) begin
+      owed[(u_sqf.b1_sqid_q == '0)?0 : 1] += 8'd1;
+    end
+  end
+
+  // Every fetch entry waits in exactly one place: the reserve register, our
+  // reserve queue, the read FIFO or our read queue
+  hrd_req_t [RD_SLOTS-1:0] fifo_word;
+  logic [RD_SLOTS-1:0] fifo_held;
+  num_t fifo_rptr, fifo_count;
+  logic [FETCH_ENTRIES-1:0][OPEN_MAX:0] rsv_where;
+  logic [FETCH_ENTRIES-1:0][RD_SLOTS+OPEN_MAX-1:0] rd_where;
+  logic queue_shape_ok, reads_ok, places_ok;
+
+  function automatic logic read_fits(hrd_req_t rd);
+    return rd.ctx < rctx_t'(FETCH_ENTRIES)
+        && {1'b0, rd.len} == {u_sqf.count_q[fidx_t'(rd.ctx)], 1'b0} - 5'd1;
+  endfunction
+
+  always_comb begin
+    fifo_rptr  = num_t'(u_sqf.u_rd_fifo.rptr_q);
+    fifo_count = num_t'(u_sqf.u_rd_fifo.count_q);
+    for (int unsigned k = 0; k < RD_SLOTS; k++) begin
+      fifo_word[k] = u_sqf.u_rd_fifo.mem_q[k];
+      fifo_held[k] = 4'(num_t'(k) - fifo_rptr) < 4'(fifo_count) || fifo_count == 5'd16;
+    end
+
+    queue_shape_ok = 32'(rsv_cnt_q) <= OPEN_MAX && 32'(rd_cnt_q) <= OPEN_MAX
+        && (rd_cnt_q != '0 || beat_q == '0) && fifo_count <= num_t'(RD_SLOTS)
+        && 4'(u_sqf.u_rd_fifo.wptr_q) == 4'(fifo_rptr + fifo_count)
+        && (!u_sqf.presented_q || fifo_count != '0);
+    reads_ok = 1'b1;
+    rsv_where = '0;
+    rd_where  = '0;
+
+    if (u_sqf.rsv_valid_q) begin
+      rsv_where[u_sqf.rsv_q.fidx][OPEN_MAX] = 1'b1;
+      reads_ok &= u_sqf.qid_q[u_sqf.rsv_q.fidx] == u_sqf.rsv_q.qid
+          && u_sqf.max_q[u_sqf.rsv_q.fidx] == u_sqf.rsv_q.max_count;
+    end
+    for (int unsigned k = 0; k < OPEN_MAX; k++) begin
+      if (k < 32'(rsv_cnt_q)) begin
+        rsv_where[rsv_open_q[k].fidx][k] = 1'b1;
+        reads_ok &= u_sqf.qid_q[rsv_open_q[k].fidx] == rsv_open_q[k].qid
+            && u_sqf.max_q[rsv_open_q[k].fidx] == rsv_open_q[k].max_count;
+      end
+    end
+
+    for (int unsigned k = 0; k < RD_SLOTS; k++) begin
+      if (fifo_held[k]) begin
+        rd_where[fidx_t'(fifo_word[k].ctx)][k] = 1'b1;
+        reads_ok &= read_fits(fifo_word[k]) && u_sqf.beat_q[fidx_t'(fifo_word[k].ctx)] == '0;
+      end
+    end
+    for (int unsigned k = 0; k < OPEN_MAX; k++) begin
+      if (k < 32'(rd_cnt_q)) begin
+        rd_where[fidx_t'(rd_open_q[k].ctx)][RD_SLOTS+k] = 1'b1;
+        reads_ok &= read_fits(rd_open_q[k])
+            && u_sqf.beat_q[fidx_t'(rd_open_q[k].ctx)] == ((k == 0) ? beat_q : '0);
+      end
+    end
+
+    places_ok = 1'b1;
+    for (int unsigned i = 0; i < FETCH_ENTRIES; i++) begin
+      places_ok &= at_most_one(32'(rsv_where[i]))
+          && (rsv_where[i] != '0) == (u_sqf.used_q[i] && !u_sqf.listed_q[i]);
+      places_ok &= at_most_one(32'(rd_where[i]))
+          && (rd_where[i] != '0) == (u_sqf.listed_q[i] && !u_sqf.arrived_q[i]);
+    end
+  end
+
+  // The beat after an SQE's second half is the first half of the next SQE
+  logic b1_even;
+
+  assign b1_even = !u_sqf.b1_valid_q || rd_cnt_q == '0
+      || !u_sqf.beat_q[fidx_t'(rd_open_q[0].ctx)][0];
+
+  // The same as counts, which spare the solver a pigeonhole argument
+  num_t [1:0] pool_away;
+  num_t waiting_rsv, waiting_rd;
+
+  always_comb begin
+    pool_away = '0;
+    for (int unsigned t = 0; t < NUM_TAGS; t++) begin
+      pool_away[(t < ADMIN_TAGS)?0 : 1] += num_t'(|tag_where[t][2:0]);
+    end
+    waiting_rsv = '0;
+    waiting_rd  = '0;
+    for (int unsigned i = 0; i < FETCH_ENTRIES; i++) begin
+      waiting_rsv += num_t'(u_sqf.used_q[i] && !u_sqf.listed_q[i]);
+      waiting_rd  += num_t'(u_sqf.listed_q[i] && !u_sqf.arrived_q[i]);
+    end
+  end
+
+  logic tags_ok, pools_ok, owed_ok, counts_ok;
+
+  always_comb begin
+    tags_ok = 1'b1;
+    counts_ok = waiting_rsv == num_t'(u_sqf.rsv_valid_q) + num_t'(rsv_cnt_q)
+        && waiting_rd == fifo_count + num_t'(rd_cnt_q);
+    pools_ok = 1'b1;
+    owed_ok = 1'b1;
+    for (int unsigned t = 0; t < NUM_TAGS; t++) begin
+      tags_ok &= tag_where[t] != '0 && at_most_one(32'(tag_where[t])) && u_life.state_q[t] != 2'd3;
+    end
+    for (int unsigned p = 0; p < 2; p++) begin
+      pools_ok &= pool_shape_ok[p] && pool_range_ok[p];
+      owed_ok &= owed[p] == owed_t'(pool_size(p) - pool_init[p] + pool_heads[p] + pool_stored[p]
+          + num_t'(pool_pending[p]));
+      counts_ok &= pool_size(p) == pool_size(p) - pool_init[p] + pool_heads[p] + pool_stored[p]
+          + num_t'(pool_pending[p]) + pool_away[p];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      TagInOnePlace : assert (tags_ok);
+      PoolShape : assert (pools_ok);
+      PoolCoversOwed : assert (owed_ok);
+      CountsAgree : assert (counts_ok);
+      SendHasTag : assert (!u_sqf.b1_valid_q || u_sqf.b1_drop_q
+          || pool_avail[(u_sqf.b1_sqid_q == '0) ? 0 : 1]);
+      SendAfterEvenBeat : assert (b1_even);
+      SendHasRoom : assert (!u_sqf.b1_valid_q || !u_sqf.spare_valid_q);
+      SqeRegsHaveInfo : assert (out_ok && spare_ok && cinfo_ok && info_ok);
+      FetchTableShape : assert (table_ok);
+      FetchQueueShape : assert (queue_shape_ok);
+      FetchInOnePlace : assert (places_ok);
+      FetchInFirstFour : assert (u_sqf.used_q[FETCH_ENTRIES-1:4] == '0);
+      QueuedMatchesTable : assert (reads_ok);
+    end
+  end
+
   tn_fv_hold #($bits(
       grant_t
   )) u_hold_grant (
@@ -198,6 +513,9 @@ module tn_sqf_fv
       assume (!grant_valid_i || (32'(grant_i.qid) < NUM_Q && grant_i.count != '0
           && grant_i.count <= 4'(MAX_FETCH)));
       assume (!rsv_ready_i || rsv_cnt_q < OPEN_W'(OPEN_MAX));
+      // At most four fetches open: a grant comes only while one of the first
+      // four fetch table entries is free, which keeps the induction small
+      assume (!grant_valid_i || !(&u_sqf.used_q[3:0]));
       assume (!rsv_rsp_valid_i || (rsv_cnt_q != '0 && rsv_count_i <= rsv_open_q[0].max_count));
       assume (!hrd_ready_i || rd_cnt_q < OPEN_W'(OPEN_MAX));
       assume (!hrdb_valid_i || rd_cnt_q != '0);

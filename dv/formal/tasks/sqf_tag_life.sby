@@ -1,10 +1,10 @@
 [options]
-mode bmc
-depth 16
+mode prove
+depth 2
 timeout 900
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
 read_slang -Werror=unconnected-port -D FORMAL -D TN_SMALL -F rtl/lib/lib.f -F rtl/sqf/sqf.f formal/env/tn_fv_hold.sv formal/env/tn_fv_const.sv formal/env/tn_fv_reset.sv formal/checkers/tn_tag_life_chk.sv formal/env/tn_sqf_fv.sv --top tn_sqf_fv

@@ -57,7 +57,7 @@ the fix that went into the design and the test or run that covers it.
        16-cycle completion budget.
      - latency
      - Data, CQE and MSI-X writes share one AWID and are issued in order.
-     - ``cpl_latency`` and the data-before-CQE scoreboard in every test. Proved at unit level: ``hif_wr_order`` (bounded, depth 10).
+     - ``cpl_latency`` and the data-before-CQE scoreboard in every test. Proved at unit level: ``hif_wr_order`` (k-induction, every depth).
    * - DR-07
      - A flat 129-bit weighted round-robin pick needs about 2.85 ns.
      - timing

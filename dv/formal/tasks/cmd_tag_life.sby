@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 14
+depth 16
 timeout 900
 
 [engines]

@@ -131,7 +131,7 @@ The other eight units have not been laid out yet (see the known issues).
 | `make pnr` has passed for tn_arb, tn_ctl, tn_pwr and tn_regs only. | The other units have not been run yet. With a hold margin of 0 ps, tn_arb and tn_pwr ended with -1.4 and -1.6 ps of hold slack after routing, and with 20 ps the hold repair of tn_pwr, tn_ctl and tn_regs hit the flow's buffer limit, so the margin is 5 ps. tn_cmd (63,000 cells) and tn_qtab (58,000) are past the 40,000 cells that route in a working session. |
 | The gate-level top-level test (`make -C syn gl_test`) does not pass. | On the current netlist the clock-gate enables of tn_cmd and tn_dma become unknown during the host reads of the Write and the run stops at the watchdog. On an earlier netlist the Write completed with its CQE and MSI-X, and then buffer write addresses had unknown bits. Whether the unknowns come from the design (a flop without reset) or from the zero-delay simulation of gated clocks is not known yet. |
 | A doorbell on another queue gets its SQE while the buffer write channel is held, but its command is not dispatched until the channel moves again (`dispatch_under_write_hold`, a listed failing test). | tn_cmd dispatches in order, and the write chunks of a 128 KiB command ahead of it wait for tn_dma, whose chunk table stays full while buffer writes are held. |
-| Most cross-unit invariants are proved by bounded checks. The MSI-X-after-CQE rule of tn_irq, the reserve bound, the host write order of tn_hif and the tag rules of tn_sqf hold at every depth, the last with at most four fetches open. | The tag-life argument joins the complete tn_sqf proof with tn_cmd, tn_cq and tn_qtab proofs of depth 10 to 14 and holds to 10 cycles, which does not reach a back-end completion or a data move. `dv/formal/README.rst` gives each depth and what it covers. |
+| Most cross-unit invariants are proved by bounded checks. The MSI-X-after-CQE rule of tn_irq, the reserve bound, the host write order of tn_hif and the tag rules of tn_sqf hold at every depth, the last with at most four fetches open. | The tag-life argument joins the complete tn_sqf proof with tn_cmd, tn_cq and tn_qtab proofs of depth 10 to 16 and holds to 10 cycles, which does not reach a back-end completion or a data move. `dv/formal/README.rst` gives each depth and what it covers. |
 | A CQE's SQHD covering its own entry rests on a pipeline margin of one cycle. | The fetch-done reaches the queue table two cycles after the last beat and tn_cq reads the head at least two cycles after it takes the completion. A checker bound into every top-level test asserts the rule. |
 | One CQ drains one parked entry per pipeline round trip (about 7 cycles). | Drain rate only. Drain-ready CQs take turns. |
 | Entries reserved but not yet read when fetch stops (shutdown, reset) are dropped. | They are recovered only by the next controller clear. |

@@ -138,7 +138,7 @@ The other eight units have not been laid out yet (see the known issues).
 | A controller reset or FLR that begins while firmware waits on a read of the admin SQE window never completes (`reset_during_window_read`, a listed failing test). | The read is never answered, and firmware needs the APB bus to see the reset-quiet event and acknowledge it. This is a hang, and it blocks the release. |
 | An APB read of the admin SQE window can wait for PREADY for thousands of cycles under deep I/O, 42,329 at most so far (`fw_window_under_load`, a listed failing test). | The specification allows several cycles. Admin commands are slowed while the command path is loaded, and the APB bus is held meanwhile. |
 | A back-end descriptor can be presented one cycle after an FLR began, after the cancel-all was taken (`soak_reset_x4` seed 102, a listed failing test). | The specification has dispatch stop at once. The descriptor is still answered before the reset goes quiet. `flr_dispatch_stop` checks the same rule but has not caught it. |
-| The cross-unit invariants are proved by bounded checks, except the MSI-X-after-CQE rule of tn_irq and the reserve bound, which hold at every depth. | The tag-life argument joins unit proofs of depth 10 to 16 and holds to 10 cycles, which does not reach a back-end completion or a data move. `dv/formal/README.rst` gives each depth and what it covers. |
+| Most cross-unit invariants are proved by bounded checks. The MSI-X-after-CQE rule of tn_irq, the reserve bound, the host write order of tn_hif and the tag rules of tn_sqf hold at every depth, the last with at most four fetches open. | The tag-life argument joins the complete tn_sqf proof with tn_cmd, tn_cq and tn_qtab proofs of depth 10 to 16 and holds to 10 cycles, which does not reach a back-end completion or a data move. `dv/formal/README.rst` gives each depth and what it covers. |
 | A CQE's SQHD covering its own entry rests on a pipeline margin of one cycle. | The fetch-done reaches the queue table two cycles after the last beat and tn_cq reads the head at least two cycles after it takes the completion. A checker bound into every top-level test asserts the rule. |
 | One CQ drains one parked entry per pipeline round trip (about 7 cycles). | Drain rate only. Drain-ready CQs take turns. |
 | Entries reserved but not yet read when fetch stops (shutdown, reset) are dropped. | They are recovered only by the next controller clear. |

@@ -288,7 +288,11 @@ Dispatch stop
 ^^^^^^^^^^^^^
 
 With ``dispatch_en_i`` low no chunk, descriptor, PRP request or ``dgo`` is
-started. Responses are still taken. A good read response then frees its slot
+started. Responses are still taken. The descriptor port mux shows only a
+descriptor that it was already showing (``desc_locked_q``). Descriptors
+still held in the sequencer, the direct path or the response stage are
+taken from them and dropped, because the back end must see nothing after
+the stop and the clear drops their commands anyway. A good read response then frees its slot
 instead of starting the host move, and a filled write slot is freed instead
 of sent, both with 0/06h Internal Error. Commands still waiting to dispatch
 stay queued until the controller clear. ``idle_o`` is high when no

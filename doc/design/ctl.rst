@@ -70,7 +70,18 @@ of tn_cmd's chunk sequencer. ``one_shown_q`` remembers that the port showed
 a cancel-one that was not taken. Cancel-all is shown when it is pending and
 ``one_shown_q`` is clear, and a cancel-one otherwise, so whatever the port
 presents stays until the back end takes it. RESET_CANCEL moves on only when
-the cancel-all itself is taken. The mux select comes from two flops, which
+the cancel-all itself is taken.
+
+In RESET_CANCEL the cancel-all also waits while a descriptor is on the
+port. tn_cmd shows no new descriptor once dispatch has stopped, but one that
+was already on the port must stay until taken, and a cancel-all taken ahead
+of it would not cover it. Since only a held descriptor can be there,
+``desc_held_q`` (valid and not ready in the cycle before) stands for the
+port and keeps ``be_desc_valid_i`` off the cancel mux select.
+``all_shown_q`` keeps the cancel-all up once it has been shown, because the
+wait must never pull it back. The assertion ``CtlOnlyHeldDescInReset``
+checks that the port shows exactly the held descriptor in RESET_CANCEL, and
+``CtlNoDescAfterCancelAll`` that it shows none from RESET_DRAIN to CLEAR. The mux select comes from two flops, which
 keeps the port's payload path short.
 
 =========================  ===============  ==================================

@@ -79,6 +79,13 @@ chunk taken later, is marked planned at once with Internal Error, so its
 ``devt`` goes out with that status as soon as the reads it had issued are
 back and their buffer writes answered.
 
+``move_en_i`` (tn_ctl's ``dispatch_en_o``) falls at a controller reset and
+an FLR, but not at a shutdown. From then on the slot writer drops each beat
+as it would an errored one, except the second beat of a two-beat burst
+whose AW is already queued, so no new buffer write burst is started. Its
+two-entry AW queue can still hold two bursts at the stop, which is the
+allowance the interface specification gives.
+
 Slot to host
 ^^^^^^^^^^^^
 
@@ -93,6 +100,15 @@ passes slot beats straight through. When every beat of a burst is in the
 FIFO, the burst goes to a ready queue and ``hwr`` is raised. After ``hwr``
 is accepted exactly ``len + 1`` ``hwrb`` beats follow from the FIFO, with
 strobes on the first and last beat limited to the burst's bytes.
+
+When ``move_en_i`` falls, the c2h planner issues no more buffer reads and
+drops each planned burst instead. The ready queue drops its bursts too,
+apart from one already shown on ``hwr`` (``hwr_shown_q``), and
+``dropped_q`` counts their beats, which are popped from the FIFO after the
+beats still owed to tn_hif. A chunk whose last burst is dropped sends its
+``devt`` with Internal Error. When that burst is dropped by the planner, it
+waits until every burst ahead of it has left the realigner and the ready
+queue, so events stay in chunk order.
 
 Because the planner moves to the next chunk as soon as the last burst of the
 previous one is planned, the buffer reads of one chunk overlap the host

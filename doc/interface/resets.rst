@@ -39,8 +39,11 @@ valid. An FLR begins in the cycle after ``flr_req_i`` rises. From then on:
    before step 3 ends.
 2. One cancel-all is sent on ``be_cancel_o`` (all = 1), starting in the
    next cycle, or once a cancel-one that the port was already presenting
-   has been taken. A reset sends its own cancel-all even when an abrupt
-   shutdown has sent one.
+   has been taken. If the descriptor port was presenting a descriptor when
+   the reset began, the cancel-all waits until that descriptor has been
+   taken, so it covers every descriptor the back end has seen. No
+   descriptor is taken after the cancel-all. A reset sends its own
+   cancel-all even when an abrupt shutdown has sent one.
 3. The sequencer waits until every back-end descriptor has been answered,
    every host read and write has returned and every buffer transaction has
    returned, and this has held for two consecutive cycles.
@@ -115,9 +118,11 @@ other ports have nothing outstanding after a reset and are ready as their
 units allow once the block runs.
 
 During an FLR or controller reset every port keeps its protocol. The
-back-end descriptor port and the buffer master issue nothing new after step
-1, and the host master issues no new data write. The response channels keep
-accepting. Host reads stop as given under Host reads. The first cycle
+back-end descriptor port and the buffer read channel present nothing new
+after the cycle the reset begins, and a descriptor or buffer read that was
+already valid then stays until taken. Buffer writes and host data writes
+stop as given under Writes after the stop, and host reads as given under
+Host reads. The response channels keep accepting. The first cycle
 after the clear is an ordinary cycle. A CC write that sets EN in that cycle
 starts a new enable, and a read of CSTS presented in it returns RDY = 0.
 
@@ -145,6 +150,33 @@ status, and a host-to-buffer chunk gives up its remaining reads and ends
 with Internal Error. During a reset these commands are dropped by the
 clear. During an abrupt shutdown they complete with Internal Error (see
 Errors and status).
+
+Writes after the stop
+~~~~~~~~~~~~~~~~~~~~~
+
+The data mover starts no new buffer write burst and hands no new host data
+write to the host interface from the cycle a controller reset or FLR
+begins. A burst whose AW has been issued completes its W beats, and data
+that was read for a write that is not issued is dropped.
+
+Writes already queued behind the port are still issued, because a valid
+once raised must stay:
+
+- At most two buffer write bursts: the data mover's write queue holds two,
+  the first of which may already be valid on the port. So at most two AW
+  handshakes on the buffer master follow the cycle in which the stop
+  begins, counting one in that cycle.
+- At most five host data writes: up to four already in the host
+  interface's write queue, the first of which may already be valid on the
+  port, and one that the data mover was presenting to it. So at most five
+  AW handshakes of data writes on the host master follow the cycle in which
+  the stop begins, counting one in that cycle. CQE and MSI-X writes are not
+  counted here (see step 1).
+
+A buffer-to-host move that loses its writes this way ends with Internal
+Error, like a host-to-buffer chunk that loses its reads, and the clear
+drops its command. If the move was a firmware transfer, its done event
+has the error bit set.
 
 Shutdown
 ~~~~~~~~

@@ -85,6 +85,11 @@ class Soak {
   struct Watch {
     bool valid = false, ready = false;
   } desc_w, buf_ar_w, buf_aw_w, host_aw_w;
+  // Writes the interface specification lets through after the stop, and the
+  // cycle in which the reset's cancel-all was taken
+  static constexpr unsigned BUF_WRITES_AFTER_STOP = 2, HOST_DATA_WRITES_AFTER_STOP = 5;
+  unsigned buf_writes_late = 0, host_writes_late = 0;
+  uint64_t cancel_all_at = UINT64_MAX;
   bool prev_accept = true, prev_idle[2] = {false, false}, apb_reported = false;
 
   // Figures
@@ -116,21 +121,45 @@ class Soak {
     uint64_t now = env.now;
     bool late = now > stop_from;
     bool late_data = opts.watch_late_data ? late : now > env.quiet_from;
+    if (now < stop_from) {
+      buf_writes_late = host_writes_late = 0;
+      cancel_all_at = UINT64_MAX;
+    }
     if (fresh(desc_w, t->be_desc_valid_o, t->be_desc_ready_i) && late)
       fail("%s: back-end descriptor presented %llu cycles after the reset began", stop_what,
            (unsigned long long)(now - stop_from));
+    if (t->be_desc_valid_o && t->be_desc_ready_i && now > cancel_all_at)
+      fail("%s: back-end descriptor taken %llu cycles after the cancel-all", stop_what,
+           (unsigned long long)(now - cancel_all_at));
+    if (now >= stop_from && t->be_cancel_valid_o && t->be_cancel_ready_i && (t->be_cancel_o >> 10 & 1) &&
+        cancel_all_at == UINT64_MAX)
+      cancel_all_at = now;
     if (fresh(buf_ar_w, t->m_buf_arvalid_o, t->m_buf_arready_i) && late_data)
       fail("%s: buffer read of %llx presented %llu cycles after the reset began", stop_what,
            (unsigned long long)t->m_buf_araddr_o, (unsigned long long)(now - stop_from));
-    if (fresh(buf_aw_w, t->m_buf_awvalid_o, t->m_buf_awready_i) && late_data)
-      fail("%s: buffer write of %llx presented %llu cycles after the reset began, %zu host reads outstanding",
-           stop_what, (unsigned long long)t->m_buf_awaddr_o, (unsigned long long)(now - stop_from),
-           env.host.reads_outstanding());
-    if (fresh(host_aw_w, t->m_host_awvalid_o, t->m_host_awready_i) && late_data) {
-      uint64_t a = t->m_host_awaddr_o;
-      TB_CHECK(!(a >= DATA_REGION && a < DATA_REGION + REGION_SIZE),
-               "%s: host data write %llx presented %llu cycles after the reset began", stop_what,
-               (unsigned long long)a, (unsigned long long)(now - stop_from));
+
+    uint64_t host_a = t->m_host_awaddr_o;
+    bool host_data = host_a >= DATA_REGION && host_a < DATA_REGION + REGION_SIZE;
+    bool buf_fresh = fresh(buf_aw_w, t->m_buf_awvalid_o, t->m_buf_awready_i);
+    bool host_fresh = fresh(host_aw_w, t->m_host_awvalid_o, t->m_host_awready_i);
+    if (!opts.watch_late_data) {
+      if (buf_fresh && late_data)
+        fail("%s: buffer write of %llx presented after the reset went quiet", stop_what,
+             (unsigned long long)t->m_buf_awaddr_o);
+      TB_CHECK(!(host_fresh && late_data && host_data), "%s: host data write %llx presented after the reset went quiet",
+               stop_what, (unsigned long long)host_a);
+    } else if (now >= stop_from) {
+      // A write already queued at the stop may still go, up to the
+      // allowance, counting one taken in the cycle the reset began
+      if (t->m_buf_awvalid_o && t->m_buf_awready_i && ++buf_writes_late > BUF_WRITES_AFTER_STOP)
+        fail("%s: buffer write of %llx is write %u taken after the reset began (%llu cycles), %zu host reads "
+             "outstanding",
+             stop_what, (unsigned long long)t->m_buf_awaddr_o, buf_writes_late,
+             (unsigned long long)(now - stop_from), env.host.reads_outstanding());
+      if (t->m_host_awvalid_o && t->m_host_awready_i && host_data &&
+          ++host_writes_late > HOST_DATA_WRITES_AFTER_STOP)
+        fail("%s: host data write %llx is data write %u taken after the reset began (%llu cycles)", stop_what,
+             (unsigned long long)host_a, host_writes_late, (unsigned long long)(now - stop_from));
     }
 
     // Idle hint and quiescence only when nothing the host sees is in flight
@@ -828,6 +857,8 @@ class Soak {
     env.host.stop_reads_from(begin);
     stop_from = begin;
     stop_what = what;
+    // A firmware transfer cut short by the stop reports an error
+    env.xfer_errors_ok = true;
     bool ok = co_await finish_reset(what, kind == END_FLR);
     forget_epoch();
     co_return ok;

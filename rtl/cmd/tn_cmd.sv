@@ -542,6 +542,7 @@ module tn_cmd
   // space. The sequencer and the direct path then take turns.
   logic [2:0] desc_req, desc_grant, desc_lock_q;
   logic desc_locked_q, desc_direct_last_q;
+  logic desc_show;
 
   assign desc_req = {direct_desc_valid, disp_desc_valid, resp_desc_valid};
 
@@ -567,10 +568,14 @@ module tn_cmd
     end
   end
 
-  assign be_desc_valid_o   = ((desc_grant & desc_req) != '0);
-  assign resp_desc_ready   = desc_grant[0] && be_desc_ready_i;
-  assign disp_desc_ready   = desc_grant[1] && be_desc_ready_i;
-  assign direct_desc_ready = desc_grant[2] && be_desc_ready_i;
+  // Once dispatch stops, only a descriptor already on the port stays there.
+  // The ones still held behind it are dropped here, because the reset clears
+  // their commands and the cancel-all must cover all that the back end saw.
+  assign desc_show = dispatch_en_i || desc_locked_q;
+  assign be_desc_valid_o = desc_show && ((desc_grant & desc_req) != '0);
+  assign resp_desc_ready = desc_grant[0] && (be_desc_ready_i || !desc_show);
+  assign disp_desc_ready = desc_grant[1] && (be_desc_ready_i || !desc_show);
+  assign direct_desc_ready = desc_grant[2] && (be_desc_ready_i || !desc_show);
 
   // Slot-to-host moves
   logic dgo_locked_q, dgo_lock_disp_q;

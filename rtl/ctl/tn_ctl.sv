@@ -32,6 +32,8 @@ module tn_ctl
     output logic                          be_cancel_valid_o,
     input  logic                          be_cancel_ready_i,
     output be_cancel_t                    be_cancel_o,
+    input  logic                          be_desc_valid_i,
+    input  logic                          be_desc_ready_i,
     input  logic                          cancel_one_valid_i,
     output logic                          cancel_one_ready_o,
     input  tag_t                          cancel_one_tag_i,
@@ -97,6 +99,9 @@ module tn_ctl
   logic cancel_q;
   logic cancel_sent_q;
   logic one_shown_q;
+  logic all_shown_q;
+  logic desc_held_q;
+  logic all_ready;
   logic show_all;
   logic all_taken;
   logic abrupt_q;
@@ -423,18 +428,26 @@ module tn_ctl
   // Cancel port
   // A cancel-one from tn_cmd shares the port with our cancel-all. Whichever
   // the port is showing stays until taken, and otherwise cancel-all goes
-  // first.
-  assign show_all = cancel_q && !one_shown_q;
+  // first. A reset's cancel-all also waits for a descriptor that the port
+  // was already presenting to be taken, so that it covers that one too.
+  // Dispatch has stopped by then, so only a descriptor held over from the
+  // cycle before can be on the port, and a flop tells us that.
+  assign all_ready = cancel_q && (all_shown_q || !desc_held_q || (state_q != CTL_RESET_CANCEL));
+  assign show_all = all_ready && !one_shown_q;
   assign all_taken = show_all && be_cancel_ready_i;
-  assign be_cancel_valid_o = cancel_q || cancel_one_valid_i;
+  assign be_cancel_valid_o = show_all || cancel_one_valid_i;
   assign be_cancel_o = show_all ? '{all: 1'b1, tag: '0} : '{all: 1'b0, tag: cancel_one_tag_i};
   assign cancel_one_ready_o = be_cancel_ready_i && !show_all;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       one_shown_q <= 1'b0;
+      all_shown_q <= 1'b0;
+      desc_held_q <= 1'b0;
     end else begin
       one_shown_q <= cancel_one_valid_i && !show_all && !be_cancel_ready_i;
+      all_shown_q <= show_all && !be_cancel_ready_i;
+      desc_held_q <= be_desc_valid_i && !be_desc_ready_i;
     end
   end
 
@@ -484,6 +497,12 @@ module tn_ctl
              !(fetch_en_o || dispatch_en_o || cpl_en_o) || !cancel_q || (state_q == CTL_SHUT_DRAIN),
              clk_i, rst_ni)
   `TN_ASSERT_IMPL(CtlCancelOneHeld, one_shown_q, cancel_one_valid_i, clk_i, rst_ni)
+  `TN_ASSERT_IMPL(CtlOnlyHeldDescInReset, state_q == CTL_RESET_CANCEL,
+                  be_desc_valid_i == desc_held_q, clk_i, rst_ni)
+  `TN_ASSERT(
+      CtlNoDescAfterCancelAll,
+      !be_desc_valid_i || !((state_q == CTL_RESET_DRAIN) || (state_q == CTL_RESET_ACK) || (state_q == CTL_CLEAR)),
+      clk_i, rst_ni)
   `TN_ASSERT(CtlFlrClearWithClear, !flr_clr_o || clr_o, clk_i, rst_ni)
   `TN_ASSERT(
       CtlShstCompleteOnlyDone,

@@ -14,6 +14,7 @@ module tn_dma_c2h
     input  logic      ret_i,
     output logic      busy_o,
     output logic      idle_o,
+    input  logic      move_en_i,
     input  logic      chunk_valid_i,
     output logic      chunk_ready_o,
     input  slot_t     chunk_slot_i,
@@ -103,6 +104,8 @@ module tn_dma_c2h
   logic [OFF_W-6:0] burst_end_q;
   logic [BADDR_W-PAGE_SHIFT-1:0] burst_base_q;
   logic burst_issue;
+  logic burst_skip;
+  logic skip_last;
 
   logic ar_valid_q;
   logic [BADDR_W-1:0] ar_addr_q;
@@ -111,10 +114,11 @@ module tn_dma_c2h
   logic [RESERVED_W-1:0] reserved_q;
   logic burst_fifo_ready;
   logic hwrb_pop;
+  logic beat_pop;
 
   assign chunk_ready_o = !plan_active_q;
   assign chunk_take = chunk_valid_i && chunk_ready_o;
-  assign plan_step = plan_active_q && (!burst_valid_q || burst_issue);
+  assign plan_step = plan_active_q && (!burst_valid_q || burst_issue || burst_skip);
 
   always_comb begin
     step_room = 9'(HOST_WR_MAX_BYTES) - 9'(plan_addr_q[7:0]);
@@ -141,7 +145,7 @@ module tn_dma_c2h
       end
       if (plan_step) begin
         burst_valid_q <= 1'b1;
-      end else if (burst_issue) begin
+      end else if (burst_issue || burst_skip) begin
         burst_valid_q <= 1'b0;
       end
     end
@@ -208,7 +212,7 @@ module tn_dma_c2h
   end
 
   assign burst_issue = burst_valid_q && (!ar_valid_q || m_buf_arready_i) && burst_fifo_ready
-      && (reserved_q <= RESERVED_W'(BEATS) - burst_host_beats);
+      && (reserved_q <= RESERVED_W'(BEATS) - burst_host_beats) && move_en_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -223,7 +227,7 @@ module tn_dma_c2h
       end else if (m_buf_arready_i) begin
         ar_valid_q <= 1'b0;
       end
-      reserved_q <= reserved_q + (burst_issue ? burst_host_beats : '0) - RESERVED_W'(hwrb_pop);
+      reserved_q <= reserved_q + (burst_issue ? burst_host_beats : '0) - RESERVED_W'(beat_pop);
     end
   end
 
@@ -372,7 +376,11 @@ module tn_dma_c2h
   ready_t ready_burst;
   logic [3:0] ready_count;
   logic hwr_take;
+  logic hwr_shown_q;
+  logic ready_drop;
+  logic beat_drop;
   logic [6:0] owed_q;
+  logic [6:0] dropped_q;
   logic evt_valid_q;
   dma_evt_t evt_q;
 
@@ -388,7 +396,7 @@ module tn_dma_c2h
       .in_ready_o (beat_in_ready),
       .in_data_i  (beat_in),
       .out_valid_o(beat_out_valid),
-      .out_ready_i(hwrb_ready_i && owed_q != '0),
+      .out_ready_i(beat_pop),
       .out_data_o (beat_out),
       .count_o    (beat_fifo_count),
       .empty_o    (beat_fifo_empty),
@@ -406,31 +414,51 @@ module tn_dma_c2h
       .in_ready_o (ready_in_ready),
       .in_data_i  (ready_in),
       .out_valid_o(ready_valid),
-      .out_ready_i(hwr_take),
+      .out_ready_i(hwr_take || ready_drop),
       .out_data_o (ready_burst),
       .count_o    (ready_count)
   );
 
-  // The chunk's event register must be free before its last burst goes
-  assign hwr_valid_o = ready_valid && (!ready_burst.chunk_last || !evt_valid_q);
+  // Once moves stop, planned bursts are dropped without a buffer read. The
+  // chunk's last one still ends it with an Internal Error event, but only
+  // after every burst ahead of it has left, so events keep chunk order.
+  assign burst_skip = burst_valid_q && !move_en_i
+      && (!burst_q.chunk_last || (!evt_valid_q && !ready_valid && (active_count == '0)));
+  assign skip_last = burst_skip && burst_q.chunk_last;
+
+  // The chunk's event register must be free before its last burst goes.
+  // Once moves stop, a request not yet shown to the host interface is
+  // dropped with its beats, which sit behind those of every request taken.
+  assign hwr_valid_o = ready_valid && (!ready_burst.chunk_last || !evt_valid_q)
+      && (move_en_i || hwr_shown_q);
   assign hwr_o.addr = ready_burst.addr;
   assign hwr_o.len = ready_burst.len;
   assign hwr_take = hwr_valid_o && hwr_ready_i;
+  assign ready_drop = ready_valid && (!ready_burst.chunk_last || !evt_valid_q) && !move_en_i
+      && !hwr_shown_q;
 
   assign hwrb_valid_o = beat_out_valid && (owed_q != '0);
   assign hwrb_o = beat_out;
   assign hwrb_pop = hwrb_valid_o && hwrb_ready_i;
+  assign beat_drop = beat_out_valid && (owed_q == '0) && (dropped_q != '0);
+  assign beat_pop = hwrb_pop || beat_drop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       owed_q <= '0;
+      dropped_q <= '0;
+      hwr_shown_q <= 1'b0;
       evt_valid_q <= 1'b0;
     end else if (clr_i) begin
       owed_q <= '0;
+      dropped_q <= '0;
+      hwr_shown_q <= 1'b0;
       evt_valid_q <= 1'b0;
     end else begin
       owed_q <= owed_q + (hwr_take ? 7'(ready_burst.len) + 7'd1 : 7'd0) - 7'(hwrb_pop);
-      if (hwr_take && ready_burst.chunk_last) begin
+      dropped_q <= dropped_q + (ready_drop ? 7'(ready_burst.len) + 7'd1 : 7'd0) - 7'(beat_drop);
+      hwr_shown_q <= hwr_valid_o && !hwr_ready_i;
+      if (((hwr_take || ready_drop) && ready_burst.chunk_last) || skip_last) begin
         evt_valid_q <= 1'b1;
       end else if (evt_ready_i) begin
         evt_valid_q <= 1'b0;
@@ -439,10 +467,16 @@ module tn_dma_c2h
   end
 
   always_ff @(posedge clk_i) begin
-    if (hwr_take && ready_burst.chunk_last) begin
+    if ((hwr_take || ready_drop) && ready_burst.chunk_last) begin
       evt_q.slot <= ready_burst.slot;
       evt_q.h2c <= 1'b0;
-      evt_q.status <= ready_burst.err ? mk_status(SCT_GENERIC, SC_INTERNAL_ERROR, 1'b0) : STATUS_OK;
+      evt_q.status <= (ready_burst.err || ready_drop) ? mk_status(
+          SCT_GENERIC, SC_INTERNAL_ERROR, 1'b0
+      ) : STATUS_OK;
+    end else if (skip_last) begin
+      evt_q.slot <= burst_q.slot;
+      evt_q.h2c <= 1'b0;
+      evt_q.status <= mk_status(SCT_GENERIC, SC_INTERNAL_ERROR, 1'b0);
     end
   end
 
@@ -453,9 +487,9 @@ module tn_dma_c2h
   // Status
   // ------------------------------------------------------------------
   assign busy_o = plan_active_q || burst_valid_q || ar_valid_q || r1_valid_q || flush
-      || beat_fifo_busy || ready_valid || hwrb_valid_o || evt_valid_q;
+      || beat_fifo_busy || ready_valid || hwrb_valid_o || beat_drop || evt_valid_q;
   assign idle_o = !plan_active_q && !burst_valid_q && !ar_valid_q && (active_count == '0) && !r1_valid_q
-      && beat_fifo_empty && (ready_count == '0) && (owed_q == '0) && !evt_valid_q;
+      && beat_fifo_empty && (ready_count == '0) && (owed_q == '0) && (dropped_q == '0) && !evt_valid_q;
 
   // ------------------------------------------------------------------
   // Checks
@@ -465,6 +499,10 @@ module tn_dma_c2h
   `TN_ASSERT_HANDSHAKE(ArStable, m_buf_arvalid_o, m_buf_arready_i, {m_buf_araddr_o, m_buf_arlen_o},
                        clk_i, rst_ni && !clr_i)
   `TN_ASSERT_HANDSHAKE(EvtStable, evt_valid_o, evt_ready_i, evt_o, clk_i, rst_ni && !clr_i)
+  `TN_ASSERT_IMPL(NewReadNeedsMove, m_buf_arvalid_o && !$past(m_buf_arvalid_o && !m_buf_arready_i),
+                  $past(move_en_i), clk_i, rst_ni && !clr_i)
+  `TN_ASSERT_IMPL(DropOnlyStopped, (dropped_q != '0) || ready_drop || burst_skip, !move_en_i,
+                  clk_i, rst_ni)
   `TN_ASSERT(ReserveInRange, reserved_q <= RESERVED_W'(BEATS), clk_i, rst_ni)
   `TN_ASSERT_IMPL(WriteIn256, hwr_valid_o, (4'(hwr_o.addr[7:5]) + 4'(hwr_o.len)) < 4'd8, clk_i,
                   rst_ni)

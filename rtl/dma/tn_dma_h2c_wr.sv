@@ -17,6 +17,7 @@ module tn_dma_h2c_wr
     input  logic clr_i,
     output logic busy_o,
     output logic idle_o,
+    input  logic move_en_i,
 
     // Placed beats
     input  logic                           beat_valid_i,
@@ -91,6 +92,7 @@ module tn_dma_h2c_wr
   logic [1:0] w_count;
 
   logic s2_load;
+  logic s2_drop;
   logic s2_done;
   logic s2_push_aw;
   logic s2_push_w;
@@ -177,7 +179,11 @@ module tn_dma_h2c_wr
     s2_two   = s2_last_q && low_has && high_has;
   end
 
-  // An errored beat writes nothing and drops its read's carry
+  // An errored beat writes nothing and drops its read's carry. Once moves
+  // stop, every beat is dropped in the same way, apart from the second beat
+  // of a burst whose AW has gone.
+  assign s2_drop = s2_bad_q || (!move_en_i && !s2_second_q);
+
   always_comb begin
     s2_push_aw = 1'b0;
     s2_push_w = 1'b0;
@@ -187,7 +193,7 @@ module tn_dma_h2c_wr
     aw_in = '0;
     w_in = '0;
     if (s2_valid_q) begin
-      if (s2_bad_q) begin
+      if (s2_drop) begin
         s2_done = 1'b1;
         carry_clear = carry_same;
       end else if (s2_second_q) begin
@@ -234,7 +240,7 @@ module tn_dma_h2c_wr
       carry_valid_q <= 1'b0;
     end else if (carry_load) begin
       carry_valid_q <= 1'b1;
-    end else if (carry_clear) begin
+    end else if (carry_clear || !move_en_i) begin
       carry_valid_q <= 1'b0;
     end
   end
@@ -305,6 +311,8 @@ module tn_dma_h2c_wr
   assign idle_o = !s2_valid_q && !carry_valid_q && (aw_count == '0) && (w_count == '0);
 
   // Checks
+  `TN_ASSERT_IMPL(NoAwQueuedWhenStopped, !$past(move_en_i) && !move_en_i, aw_count <= $past
+                  (aw_count), clk_i, rst_ni && !clr_i)
   `TN_ASSERT_IMPL(WriteInPage, s2_push_aw, 8'(aw_in.addr[PAGE_SHIFT-1:5]) + 8'(aw_in.two) < 8'd128,
                   clk_i, rst_ni)
   `TN_ASSERT_IMPL(CarryIsNextBeat, s2_valid_q && carry_same, carry_beat_q == s2_beat_q, clk_i,

@@ -3,6 +3,7 @@ bind tn_dma tn_c2h_done_chk u_c2h_done_chk (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .clr_i       (clr_i),
+    .move_en_i   (move_en_i),
     .dmac_valid_i(dmac_valid_i),
     .dmac_ready_i(dmac_ready_o),
     .dmac_i      (dmac_i),

@@ -4,7 +4,8 @@
 // line its two host segments touch, because bursts are cut at 256-byte
 // blocks. Moves are served in dgo order, so each host write request taken by
 // tn_hif pays the oldest move that still owes beats, and must fit in it. A
-// devt for the move must find it the oldest open move with nothing owed.
+// devt for the move must find it the oldest open move with nothing owed, or
+// once moves have stopped for a reset, with an error status.
 module tn_c2h_done_chk
   import tn_pkg::*;
 #(
@@ -13,6 +14,7 @@ module tn_c2h_done_chk
     input logic clk_i,
     input logic rst_ni,
     input logic clr_i,
+    input logic move_en_i,
 
     // Only slot, direction and host segments are followed
     /* verilator lint_off UNUSEDSIGNAL */
@@ -122,7 +124,8 @@ module tn_c2h_done_chk
   logic hwr_ok, devt_ok;
 
   assign hwr_ok = have_payer && owed_q[payer] > owed_t'(hwr_i.len);
-  assign devt_ok = count_q != '0 && slot_q[0] == devt_i.slot && owed_q[0] == '0;
+  assign devt_ok = count_q != '0 && slot_q[0] == devt_i.slot
+      && (owed_q[0] == '0 || (!move_en_i && devt_i.status != STATUS_OK));
 
   // No proof reaches a finished move within an affordable depth, so this
   // checker runs in simulation only

@@ -339,7 +339,8 @@ map. These rules are ours:
   queued. It also clears the tag's hold mark. A queued completion waits,
   in order, until its tag has no transfer in flight.
 * An SQE window read is answered four cycles after the register bus takes
-  it, whatever dispatch is doing.
+  it, whatever dispatch is doing, and also while a controller reset or FLR
+  drains. An assertion in the mailbox checks that no access is held longer.
 * A write to a read-only mailbox register is ignored, and a read of a
   write-only one returns zero. Offset +0xC of a namespace entry is unmapped.
 * The namespace table is cleared by ``rst_ni`` and by FLR, not by a

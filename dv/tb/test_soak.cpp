@@ -825,7 +825,9 @@ class Soak {
       uint32_t cur = co_await env.bar.read(R_CC);
       begin = co_await write_cc(cur & ~1u);
     }
+    // A firmware transfer cut short by the reset may end with an error
     env.host.stop_reads_from(begin);
+    env.xfer_errors_ok = true;
     stop_from = begin;
     stop_what = what;
     bool ok = co_await finish_reset(what, kind == END_FLR);
@@ -1014,27 +1016,45 @@ TB_TEST(fw_window_under_load) {
   s.report("fw_window_under_load");
 }
 
-// A controller reset or FLR begins while firmware waits on a slow SQE
-// window read under deep I/O. The read must still be answered, or firmware
-// can neither see the reset-quiet event nor acknowledge it.
+// An SQE window read is on the bus
+static bool window_read_on_bus(Env& e) {
+  uint32_t a = e.apb.waiting_addr();
+  return !e.apb.idle() && a >= F_SQE && a < F_SQE + 64;
+}
+
+// A controller reset or FLR begins while SQE window reads are on the APB
+// bus under deep I/O. Every read must still be answered within the APB
+// bound, or firmware can neither see the reset-quiet event nor acknowledge it.
 TB_TEST(reset_during_window_read) {
-  Soak s(env, {.max_pairs = 12, .admin_rate = 4, .churn = false, .large_share = 0.3});
+  Soak s(env, {.max_pairs = 12, .admin_rate = 4, .churn = false, .large_share = 0.3, .apb_bound = 1000});
   for (EndKind kind : {END_CC, END_FLR, END_CC, END_FLR}) {
     if (!co_await s.bring_up()) co_return;
     s.depth = 128;
     s.start_epoch_tasks();
-    uint64_t t0 = env.now;
-    co_await until([&env, t0] {
-      uint32_t a = env.apb.waiting_addr();
-      return (env.apb.waiting(env.now) > 300 && a >= F_SQE && a < F_SQE + 64) || env.now - t0 > 200000;
-    });
-    if (env.apb.waiting(env.now) <= 300) {
-      fail("no SQE window read waited 300 cycles in 200,000 cycles of load");
-      co_return;
-    }
-    note("%s while the APB read of %04x has waited %llu cycles", END_NAMES[kind], env.apb.waiting_addr(),
-         (unsigned long long)env.apb.waiting(env.now));
+    co_await cycles(urand(5000, 20000));
+
+    // Window reads back to back from now until well after the reset begins
+    std::vector<RegOpP> reads;
+    for (unsigned i = 0; i < 64; i++) reads.push_back(env.apb.push(false, F_SQE + 4 * (i % 16), 0));
+    auto window_busy = std::make_shared<std::set<uint64_t>>();
+    auto watching = std::make_shared<bool>(true);
+    sched().spawn([](Env& e, std::shared_ptr<std::set<uint64_t>> seen, std::shared_ptr<bool> on) -> Task<> {
+      while (*on) {
+        if (window_read_on_bus(e)) seen->insert(e.now);
+        co_await cycles(1);
+      }
+    }(env, window_busy, watching));
+    co_await until([&env] { return window_read_on_bus(env) && !env.top->apb_pready_o; });
     if (!co_await s.end_epoch(kind)) co_return;
+    *watching = false;
+
+    uint64_t begin = s.stop_from;
+    TB_CHECK(window_busy->count(begin), "%s began @%llu with no SQE window read on the APB bus", END_NAMES[kind],
+             (unsigned long long)begin);
+    for (auto& op : reads) TB_CHECK(op->done && !op->err, "SQE window read of %04x not answered", op->addr);
+    if (log().failed) co_return;
+    note("%s began @%llu with an SQE window read on the APB bus, the last of %zu reads ended @%llu", END_NAMES[kind],
+         (unsigned long long)begin, reads.size(), (unsigned long long)reads.back()->finished);
   }
   if (!co_await s.bring_up()) co_return;
   s.start_epoch_tasks();

@@ -532,6 +532,9 @@ module tn_cmd_mbox
   `TN_ASSERT_IMPL(MboxDoneAdminTag, xd_push, xd_in.tag < TAG_W'(ADMIN_TAGS), clk_i, rst_ni)
   `TN_ASSERT_IMPL(MboxWindowGrant, $past(sqe_req_q && !sqe_rd_gnt_i && !clr_i), sqe_rd_gnt_i,
                   clk_i, rst_ni)
+  // Every access is answered by its fourth cycle, window reads included
+  `TN_ASSERT(MboxAnswerBound, !(busy_q && $past(busy_q) && $past(busy_q, 2) && $past(busy_q, 3)
+             && $past(busy_q, 4)), clk_i, rst_ni)
   `TN_ASSERT_IMPL(MboxDoneExpected, xd_push, tag_xfers_q[xd_in.tag[ADMIN_IDX_W-1:0]] != '0, clk_i,
                   rst_ni)
 

@@ -135,8 +135,6 @@ The other eight units have not been laid out yet (see the known issues).
 | The gate-level top-level test (`make gl_test`) starts every flop without reset at 0 (or 1), not unknown. | With those flops unknown, the synthesized cone of the DMA read planner's offset turns unknown at its first load although the RTL selects a known value, and the unknowns reach the clock-gate enables. The RTL never reads those flops before writing them, and the test passes from 0 and from 1 alike (Synthesis and layout, Gate-level top-level test). The reset from unknown state is checked by `gl_reset_check`. |
 | While the buffer write channel is held, a Read or Dataset Management command fetched behind a write still waits for the channel to move. Flush and Write Zeroes pass the stalled write on their own path (`dispatch_under_write_hold`). | PRP records of all data commands come from tn_prp in one order, so the chunk sequencer takes data commands in order, and the write chunks ahead wait for tn_dma, whose chunk table stays full while buffer writes are held. |
 | After a controller reset or FLR begins, buffer bursts and host data writes of chunks under way still start for a few cycles (`reset_buffer_quiet`, a listed failing test). | The interface specification says the buffer master and the host data writes issue nothing new after step 1. Every such burst ends before the reset goes quiet, so no data reaches the host or the buffer after it. |
-| A controller reset or FLR that begins while firmware waits on a read of the admin SQE window never completes (`reset_during_window_read`, a listed failing test). | The read is never answered, and firmware needs the APB bus to see the reset-quiet event and acknowledge it. This is a hang, and it blocks the release. |
-| An APB read of the admin SQE window can wait for PREADY for thousands of cycles under deep I/O, 42,329 at most so far (`fw_window_under_load`, a listed failing test). | The specification allows several cycles. Admin commands are slowed while the command path is loaded, and the APB bus is held meanwhile. |
 | A back-end descriptor can be presented one cycle after an FLR began, after the cancel-all was taken (`soak_reset_x4` seed 102, a listed failing test). | The specification has dispatch stop at once. The descriptor is still answered before the reset goes quiet. `flr_dispatch_stop` checks the same rule but has not caught it. |
 | The cross-unit invariants are proved by bounded checks, except the MSI-X-after-CQE rule of tn_irq and the reserve bound, which hold at every depth. | The tag-life argument joins unit proofs of depth 10 to 16 and holds to 10 cycles, which does not reach a back-end completion or a data move. `dv/formal/README.rst` gives each depth and what it covers. |
 | A CQE's SQHD covering its own entry rests on a pipeline margin of one cycle. | The fetch-done reaches the queue table two cycles after the last beat and tn_cq reads the head at least two cycles after it takes the completion. A checker bound into every top-level test asserts the rule. |

@@ -46,8 +46,8 @@ sta:
 
 # Layout, one unit at a time
 # The whole block is several times the 40,000 cells that the flow routes in
-# a working session, so each unit is laid out alone at full size from the
-# same configuration and SDC. Paths between units are timed by synth.
+# about an hour, so each unit is laid out alone from the same configuration
+# and SDC. Paths between units are timed by synth.
 UNITS ?= regs ctl pwr qtab arb sqf cmd prp dma hif cq irq
 
 # tn_qtab keeps 58,000 cells at full size, most of them per-queue state, so

@@ -102,10 +102,10 @@ uniform from 200 to 1,000 cycles in every top-level test.
 | back-end response to CQE write | 10 cycles | 16 | `test` (cpl_latency) |
 | fetch, PRP, DMA clock enables at 20,000 4 KiB reads/s | 0.07%, 0.04%, 0.73% | 2% | `test` (low_rate_power) |
 | doorbell to a quiesced instance to SQE read | 22 cycles | 48 | `test` (qchan_wake_latency) |
-| RTL line and branch coverage | 97.9%, 96.5% | 90% | `coverage` |
-| cover points hit | 37 of 37 | all | `coverage` |
+| RTL line and branch coverage | 98.9%, 98.0% | 90% | `coverage` |
+| cover points hit | 38 of 38 | all | `coverage` |
 | worst setup slack, slow corner, before placement | +176.1 ps, no failing endpoint | 0 | `synth` |
-| cells, area (macros included) | 311,565, 94,629 um2 | | `synth` |
+| cells, area (macros included) | 317,486, 95,699 um2 | | `synth` |
 | control outputs unknown after reset from X | 0 of 200 cycles | 0 | `synth` (gl_reset_check) |
 | gate-level Write and Read with CQEs and MSI-X | pass, 883 cycles | pass | `gl_test` |
 | mutants killed or proved equivalent | 30 of 30 (26 killed, 4 proved), none waived | 30 | `mutants` |
@@ -114,27 +114,34 @@ The payload figures count payload beats per clock cycle over the middle of
 the run. As a share of all beats on the channel they are above 0.998,
 because CQE and MSI-X writes are rare next to the data.
 
+The `synth` and `gl_test` figures come from the RTL as it stood before its
+last change, the stop of dispatch and of the data mover at reset.
+
 Layout runs each unit alone from one `config.mk` and one SDC (`make pnr`,
-one `pnr-<unit>` target a unit). The setup and hold figures are the worst
-over the WC and BC corners.
+one `pnr-<unit>` target a unit), with setup and hold slack taken from the
+routed parasitics at each corner. These units pass on this release's RTL:
 
-| unit | cells | area (um2) | routed nets | DRC | setup WNS | hold WNS | make target |
+| unit | cells | area (um2) | routed nets | DRC | setup WC, BC | hold WC, BC | make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| tn_arb | 3,881 | 377 | 4,022 | 0 | +211.0 ps | +3.8 ps | `pnr` (pnr-arb) |
-| tn_ctl | 3,129 | 336 | 3,043 | 0 | +510.2 ps | +2.2 ps | `pnr` (pnr-ctl) |
-| tn_pwr | 716 | 77 | 654 | 0 | +156.8 ps | +2.1 ps | `pnr` (pnr-pwr) |
-| tn_regs | 6,112 | 678 | 6,053 | 0 | +653.9 ps | +1.8 ps | `pnr` (pnr-regs) |
+| tn_arb | 3,884 | 377 | 4,025 | 0 | +212.4, +849.2 ps | +10.6, +3.3 ps | `pnr` (pnr-arb) |
+| tn_ctl | 3,185 | 343 | 3,096 | 0 | +535.8, +675.4 ps | +12.0, +2.0 ps | `pnr` (pnr-ctl) |
+| tn_pwr | 716 | 77 | 654 | 0 | +205.1, +294.7 ps | +10.4, +1.7 ps | `pnr` (pnr-pwr) |
+| tn_regs | 6,094 | 676 | 6,034 | 0 | +654.9, +728.4 ps | +11.9, +2.3 ps | `pnr` (pnr-regs) |
 
-The other eight units have not been laid out yet (see the known issues).
+tn_sqf, tn_cq, tn_prp, tn_hif and tn_dma fail hold repair after CTS, tn_irq
+and tn_qtab (at the reduced sizes of `TN_SMALL`) had not finished detailed
+routing, and tn_cmd has not been laid out (see the known issues and
+`syn/README.rst`).
 
 ## Known issues
 
 | issue | reason |
 | --- | --- |
-| `make pnr` has passed for tn_arb, tn_ctl, tn_pwr and tn_regs only. | The other units have not been run yet. With a hold margin of 0 ps, tn_arb and tn_pwr ended with -1.4 and -1.6 ps of hold slack after routing, and with 20 ps the hold repair of tn_pwr, tn_ctl and tn_regs hit the flow's buffer limit, so the margin is 5 ps. tn_cmd (63,000 cells) and tn_qtab (58,000) are past the 40,000 cells that route in a working session. |
+| `make pnr` fails for tn_sqf, tn_cq, tn_prp, tn_hif and tn_dma, which hold register-file macros, and tn_cmd has not been laid out on this release's RTL. tn_irq and tn_qtab had not finished routing. | After CTS, paths into the macros and inputs that go straight into flops fail hold by 200 to 380 ps, and the hold repair stops at the flow's buffer limit (tn_sqf, tn_prp, tn_hif, tn_dma) or leaves buffers the detailed placer cannot place (tn_cq, twice). The 50 ps clock uncertainty also applies to hold, and the port delays use one clock latency for both corners. `syn/README.rst` (Layout) gives each unit's best figure and the next step. tn_cmd (71,000 cells, 53,000 at the reduced sizes) needs more than two hours of layout. |
 | The gate-level top-level test (`make gl_test`) starts every flop without reset at 0 (or 1), not unknown. | With those flops unknown, the synthesized cone of the DMA read planner's offset turns unknown at its first load although the RTL selects a known value, and the unknowns reach the clock-gate enables. The RTL never reads those flops before writing them, and the test passes from 0 and from 1 alike (Synthesis and layout, Gate-level top-level test). The reset from unknown state is checked by `gl_reset_check`. |
 | While the buffer write channel is held, a Read or Dataset Management command fetched behind a write still waits for the channel to move. Flush and Write Zeroes pass the stalled write on their own path (`dispatch_under_write_hold`). | PRP records of all data commands come from tn_prp in one order, so the chunk sequencer takes data commands in order, and the write chunks ahead wait for tn_dma, whose chunk table stays full while buffer writes are held. |
 | Most cross-unit invariants are proved by bounded checks. The MSI-X-after-CQE rule of tn_irq, the reserve bound, the host write order of tn_hif and the tag rules of tn_sqf hold at every depth, the last with at most four fetches open. | The tag-life argument joins the complete tn_sqf proof with tn_cmd, tn_cq and tn_qtab proofs of depth 10 to 16 and holds to 10 cycles, which does not reach a back-end completion or a data move. `dv/formal/README.rst` gives each depth and what it covers. |
+| An APB access that tn_cmd's mailbox has accepted is dropped if the controller clear arrives before it is answered. | Found by reading the RTL, not by a test. It cannot be reached from the ports, because the CTL_ACK write that starts the clear holds the only APB engine until the clear is over and BAR0 accesses never reach tn_cmd. An assertion checks that every mailbox access is answered by its fourth cycle. |
 | A CQE's SQHD covering its own entry rests on a pipeline margin of one cycle. | The fetch-done reaches the queue table two cycles after the last beat and tn_cq reads the head at least two cycles after it takes the completion. A checker bound into every top-level test asserts the rule. |
 | One CQ drains one parked entry per pipeline round trip (about 7 cycles). | Drain rate only. Drain-ready CQs take turns. |
 | Entries reserved but not yet read when fetch stops (shutdown, reset) are dropped. | They are recovered only by the next controller clear. |

@@ -6,8 +6,14 @@ set in_min 100
 set out_min 0
 
 # Clock
+# Jitter and margin take 50 ps of setup. After CTS the skew is computed, so
+# hold keeps only 10 ps for variation. With 50 ps on hold as well, every
+# flop-to-macro path needed about 100 ps at the fast corner and the hold
+# repair ran out of buffers or placement room.
+set hold_uncertainty 10
 create_clock -name clk -period $clk_period [get_ports clk_i]
-set_clock_uncertainty 50 [get_clocks clk]
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold $hold_uncertainty [get_clocks clk]
 
 # Scan mode is static in function
 set test_mode [get_ports -quiet test_en_i]
@@ -26,7 +32,8 @@ if {[llength $test_mode]} {
 set io_latency 250
 create_clock -name clk_io -period $clk_period
 set_clock_latency $io_latency [get_clocks clk_io]
-set_clock_uncertainty 50 [get_clocks clk_io]
+set_clock_uncertainty -setup 50 [get_clocks clk_io]
+set_clock_uncertainty -hold $hold_uncertainty [get_clocks clk_io]
 
 # Until CTS, clk carries the same latency as an estimate of its tree.
 set_clock_latency $io_latency [get_clocks clk]

@@ -50,9 +50,11 @@ sta:
 # and SDC. Paths between units are timed by synth.
 UNITS ?= regs ctl pwr qtab arb sqf cmd prp dma hif cq irq
 
-# tn_qtab keeps 58,000 cells at full size, most of them per-queue state, so
-# it is laid out at the reduced sizes of the package (4 queues, 17,000 cells).
-SMALL_UNITS ?= qtab
+# tn_qtab keeps 58,000 cells at full size, most of them per-queue state, and
+# tn_cmd 71,000, most of them in the per-tag and per-queue state around its
+# context RAM. Both are laid out at the reduced sizes of the package (4
+# queues, 16 tags), tn_qtab at 17,000 cells and tn_cmd at 53,000.
+SMALL_UNITS ?= qtab cmd
 
 pnr: $(addprefix pnr-,$(UNITS))
 	cat $(BUILD)/pnr-*.txt

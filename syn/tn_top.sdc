@@ -7,9 +7,9 @@ set out_min 0
 
 # Clock
 # Jitter and margin take 50 ps of setup. After CTS the skew is computed, so
-# hold keeps only 10 ps for variation. With 50 ps on hold as well, every
-# flop-to-macro path needed about 100 ps at the fast corner and the hold
-# repair ran out of buffers or placement room.
+# hold keeps only 10 ps for variation. With 50 ps on hold as well, flop to
+# register-file paths (50 ps hold time) failed by up to 32 ps after CTS in
+# tn_sqf and asked for a hold buffer on most macro pins.
 set hold_uncertainty 10
 create_clock -name clk -period $clk_period [get_ports clk_i]
 set_clock_uncertainty -setup 50 [get_clocks clk]
@@ -29,9 +29,12 @@ if {[llength $test_mode]} {
 # the clock port, because the peers hang on the same clock tree as ours
 # (240 to 320 ps of insertion delay in the unit layouts). Against the ideal
 # port clock, inputs into flops and macros failed hold by 200 to 300 ps.
+# The latency is source latency, because CTS marks every clock propagated
+# and the flow then writes no network latency for clk_io. With network
+# latency the inputs lost their 250 ps after CTS and failed hold by as much.
 set io_latency 250
 create_clock -name clk_io -period $clk_period
-set_clock_latency $io_latency [get_clocks clk_io]
+set_clock_latency -source $io_latency [get_clocks clk_io]
 set_clock_uncertainty -setup 50 [get_clocks clk_io]
 set_clock_uncertainty -hold $hold_uncertainty [get_clocks clk_io]
 

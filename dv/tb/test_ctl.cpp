@@ -140,6 +140,142 @@ TB_TEST(flr_mid_traffic) {
   co_await env.drain();
 }
 
+// Cycles of the first cancel-all and of each descriptor the back end takes
+struct CancelWatch {
+  uint64_t cancel_all = 0;
+  std::vector<uint64_t> descs;
+};
+
+// Raises flr_req_i, lets the back end take descriptors `release_after`
+// cycles later and waits for the FLR to finish. The back end takes every
+// cancel in the cycle it is presented, so the first cancel-all handshake is
+// in the cycle it was first valid.
+static Task<std::shared_ptr<CancelWatch>> flr_watch(Env& env, unsigned release_after) {
+  auto w = std::make_shared<CancelWatch>();
+  CancelWatch* wp = w.get();
+  auto scoreboard_desc = env.be.on_desc;
+  env.be.on_desc = [scoreboard_desc, &env, wp](const BeDesc& d) {
+    wp->descs.push_back(env.now);
+    scoreboard_desc(d);
+  };
+  env.be.on_cancel = [&env, wp](bool all, unsigned) {
+    if (all && !wp->cancel_all) wp->cancel_all = env.now;
+  };
+  env.be.bp = 0.0;
+  loosen_outstanding(env);
+  env.top->flr_req_i = 1;
+  co_await cycles(release_after);
+  env.be.hold_desc = false;
+  co_await until([&env] { return env.top->flr_done_o; });
+  env.forget_controller_state(true);
+  env.top->flr_req_i = 0;
+  co_await until([&env] { return !env.top->flr_done_o; });
+  env.be.on_desc = scoreboard_desc;
+  env.be.on_cancel = nullptr;
+  co_return w;
+}
+
+// The FLR begins in the cycle after flr_req_i rises, and its cancel-all is
+// valid in that same cycle unless a descriptor is still waiting on the port.
+// Then it is valid in the cycle after that descriptor is taken.
+TB_TEST(flr_cancel_timing) {
+  // Disabled and enabled with nothing in flight
+  co_await env.fw_init();
+  for (bool enabled : {false, true}) {
+    if (enabled && !co_await bringup(env, 1, 64)) co_return;
+    uint64_t raise = env.now;
+    auto w = co_await flr_watch(env, 0);
+    TB_CHECK(w->cancel_all == raise + 1, "%s: flr_req_i rose in cycle %llu, cancel-all in cycle %llu",
+             enabled ? "enabled" : "disabled", (unsigned long long)raise, (unsigned long long)w->cancel_all);
+    TB_CHECK(w->descs.empty(), "%zu descriptors taken with nothing submitted", w->descs.size());
+  }
+
+  // A descriptor waits on the port when flr_req_i rises
+  for (unsigned hold = 0; hold < 6; hold++) {
+    if (!co_await bringup(env, 1, 64)) co_return;
+    env.be.hold_desc = true;
+    env.submit(1, env.make_rw(false, 1, 8 * hold, 7));
+    co_await until([&env] { return env.top->be_desc_valid_o; });
+    co_await cycles(urand(1, 20));
+    uint64_t raise = env.now;
+    auto w = co_await flr_watch(env, hold);
+    if (w->descs.size() != 1) {
+      fail("hold %u: %zu descriptors taken, one was waiting", hold, w->descs.size());
+      co_return;
+    }
+    uint64_t taken = w->descs[0];
+    TB_CHECK(taken > raise, "hold %u: descriptor taken in cycle %llu, flr_req_i rose in %llu", hold,
+             (unsigned long long)taken, (unsigned long long)raise);
+    TB_CHECK(w->cancel_all == taken + 1, "hold %u: descriptor taken in cycle %llu, cancel-all in cycle %llu", hold,
+             (unsigned long long)taken, (unsigned long long)w->cancel_all);
+  }
+
+  env.be.bp = 0.0;
+  if (!co_await bringup(env, 1, 64)) co_return;
+  co_await more_traffic(env, 1);
+  co_await env.drain();
+}
+
+// An abrupt shutdown's cancel-all is still waiting on the port, beside a
+// descriptor, when a reset begins. The back end then takes the cancel first
+// and the descriptor after it, so the reset's own cancel-all must follow.
+TB_TEST(reset_cancel_behind_shutdown) {
+  for (bool flr : {false, true}) {
+    if (!co_await bringup(env, 1, 64)) co_return;
+    env.be.bp = 1.0;
+    env.submit(1, env.make_rw(false, 1, 0, 7));
+    co_await until([&env] { return env.top->be_desc_valid_o; });
+    uint32_t cc = co_await env.bar.read(R_CC);
+    co_await env.bar.write(R_CC, cc | 2u << 14);
+    co_await until([&env] { return env.top->be_cancel_valid_o && (env.top->be_cancel_o >> 10 & 1); });
+    loosen_outstanding(env);
+    if (flr)
+      env.top->flr_req_i = 1;
+    else
+      env.bar.post(R_CC, (cc | 2u << 14) & ~1u);
+    co_await cycles(20);
+    TB_CHECK(env.top->be_desc_valid_o, "%s: the descriptor left the port while the back end held it",
+             flr ? "FLR" : "CC.EN");
+
+    // Cancel port first, descriptor port ten cycles later
+    uint64_t desc = 0, last_all = 0;
+    auto scoreboard_desc = env.be.on_desc;
+    env.be.on_desc = [scoreboard_desc, &env, &desc](const BeDesc& d) {
+      desc = env.now;
+      scoreboard_desc(d);
+    };
+    env.be.on_cancel = [&env, &last_all](bool all, unsigned) {
+      if (all) last_all = env.now;
+    };
+    env.be.hold_desc = true;
+    env.be.bp = 0.0;
+    co_await cycles(10);
+    env.be.hold_desc = false;
+    if (flr) {
+      co_await until([&env] { return env.top->flr_done_o; });
+      env.forget_controller_state(true);
+      env.top->flr_req_i = 0;
+      co_await until([&env] { return !env.top->flr_done_o; });
+    } else {
+      for (;;) {
+        uint32_t csts = co_await env.bar.read(R_CSTS);
+        if (!(csts & 1)) break;
+        co_await cycles(20);
+      }
+      env.forget_controller_state(false);
+    }
+    env.be.on_desc = scoreboard_desc;
+    env.be.on_cancel = nullptr;
+    TB_CHECK(desc != 0 && last_all > desc, "%s: descriptor taken in cycle %llu, last cancel-all in cycle %llu",
+             flr ? "FLR" : "CC.EN", (unsigned long long)desc, (unsigned long long)last_all);
+    co_await until([&env] { return env.be.idle() && env.host.idle(); });
+    if (log().failed) co_return;
+  }
+  if (!co_await bringup(env, 1, 64)) co_return;
+  co_await more_traffic(env, 1);
+  co_await env.drain();
+}
+
 // Shutdown with traffic running; every fetched command must be done
 static Task<> shutdown_case(Env& env, unsigned shn) {
   if (!co_await bringup(env, 2, 64)) co_return;

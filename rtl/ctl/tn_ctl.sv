@@ -509,8 +509,46 @@ module tn_ctl
       (shst_q != SHST_COMPLETE) || (state_q == CTL_SHUT_DONE) || (state_q >= CTL_RESET_CANCEL),
       clk_i, rst_ni)
   `TN_ASSERT(CtlStateKnown, state_q <= CTL_FLR_DONE, clk_i, rst_ni)
+
+  // Stop signals to tn_sqf, tn_cmd, tn_prp, tn_dma and tn_cq
+  `TN_ASSERT(CtlStoppedInReset,
+             !(fetch_en_o || dispatch_en_o || cpl_en_o || hrd_en_o) || (state_q < CTL_RESET_CANCEL),
+             clk_i, rst_ni)
+  `TN_ASSERT(CtlStoppedWithoutEnable,
+             !(fetch_en_o || dispatch_en_o || cpl_en_o || hrd_en_o) || cc_i.en, clk_i, rst_ni)
+  `TN_ASSERT_IMPL(CtlFetchStartsAtEnable, $rose(fetch_en_o), $past(state_q) == CTL_LOAD, clk_i,
+                  rst_ni)
+  `TN_ASSERT_IMPL(CtlDispatchStartsAtEnable, $rose(dispatch_en_o), $past(state_q) == CTL_LOAD,
+                  clk_i, rst_ni)
+  `TN_ASSERT_IMPL(CtlHostReadsStartAtEnable, $rose(hrd_en_o), $past(state_q) == CTL_LOAD, clk_i,
+                  rst_ni)
+  `TN_ASSERT_IMPL(CtlHostReadsNeedDispatch, hrd_en_o, dispatch_en_o, clk_i, rst_ni)
+  `TN_ASSERT_IMPL(CtlLoadDoneInLoad, adm_load_done_i, state_q == CTL_LOAD, clk_i, rst_ni)
+
+  // Quiet events only after every unit has been idle for the settle time
+  `TN_ASSERT_IMPL(CtlResetQuietIdle, evt_reset_quiet_q, $past(units_idle_q, 2) && $past
+                  (units_idle_q, 3), clk_i, rst_ni)
+  `TN_ASSERT_IMPL(CtlShutdownQuietIdle, evt_shutdown_quiet_q, $past(units_idle_q && all_parked_q, 2)
+                  && $past(units_idle_q && all_parked_q, 3), clk_i, rst_ni)
+
+  // Clear and FLR done
+  `TN_ASSERT_IMPL(CtlClearAfterAck, clr_o, $past(state_q) == CTL_RESET_ACK, clk_i, rst_ni)
+  `TN_ASSERT_IMPL(CtlFlrDoneAfterClear, $rose(flr_done_o), $past(flr_clr_o), clk_i, rst_ni)
+  `TN_ASSERT_IMPL(CtlFlrDoneHeld, $past(flr_done_o && flr_req_i), flr_done_o, clk_i, rst_ni)
+
+  // Cancel-one from tn_cmd and cancel-all to the back end
+  `TN_ASSERT_HANDSHAKE(CtlCancelOneStable, cancel_one_valid_i, cancel_one_ready_o,
+                       cancel_one_tag_i, clk_i, rst_ni)
+  `TN_ASSERT_IMPL(CtlCancelAllOwed, (state_q == CTL_RESET_CANCEL) && !desc_held_q && !one_shown_q,
+                  be_cancel_valid_o && be_cancel_o.all, clk_i, rst_ni)
+  `TN_ASSERT_IMPL(
+      CtlCancelAllCoversDesc, (state_q == CTL_RESET_CANCEL) && (state_d == CTL_RESET_DRAIN),
+      be_cancel_valid_o && be_cancel_ready_i && be_cancel_o.all && !be_desc_valid_i, clk_i, rst_ni)
+  `TN_ASSERT_IMPL(CtlOneCancelAllPerReset, state_q > CTL_RESET_CANCEL,
+                  !(be_cancel_valid_o && be_cancel_o.all), clk_i, rst_ni)
   `TN_COVER(CtlFlr, flr_clr_o, clk_i, rst_ni)
   `TN_COVER(CtlShutdownDone, state_q == CTL_SHUT_DONE, clk_i, rst_ni)
+  `TN_COVER(CtlCancelAllWaitsForDesc, (state_q == CTL_RESET_CANCEL) && desc_held_q, clk_i, rst_ni)
   `TN_COVER(CtlResetDuringShutdown, (state_q == CTL_SHUT_DRAIN) && enter_reset, clk_i, rst_ni)
 
 endmodule

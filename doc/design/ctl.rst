@@ -60,7 +60,11 @@ bit 1, and then SHUT_DONE shows SHST = 10b until the host resets.
 
 A reset always sends its own cancel-all, even if an abrupt shutdown's
 cancel is taken in the same cycle, because a descriptor issued in that
-cycle could have reached the back end after the first one.
+cycle could have reached the back end after the first one. A shutdown
+cancel-all that is still on the port when the reset begins must stay, and
+it counts for the reset only if no descriptor is waiting beside it. If one
+is, ``all_taken`` stays low for that handshake, so RESET_CANCEL shows a
+second cancel-all once the descriptor has gone.
 
 Cancel port
 ^^^^^^^^^^^

@@ -46,7 +46,11 @@ valid. An FLR begins in the cycle after ``flr_req_i`` rises. From then on:
    until that descriptor has been taken and is valid from the next cycle,
    so it covers every descriptor the back end has seen. No descriptor is
    taken after the cancel-all. A reset sends its own cancel-all even when
-   an abrupt shutdown has sent one. An FLR does not wait a cycle before
+   an abrupt shutdown has sent one. An abrupt shutdown's cancel-all that
+   the port is still presenting when the reset begins stays until taken.
+   It serves as the reset's if no descriptor is waiting beside it, and
+   otherwise the reset sends another once that descriptor has been taken.
+   An FLR does not wait a cycle before
    its cancel-all, because dispatch has already stopped in its first cycle
    and the only descriptor the port can show then is one that was waiting.
 3. The sequencer waits until every back-end descriptor has been answered,

@@ -434,7 +434,10 @@ module tn_ctl
   // cycle before can be on the port, and a flop tells us that.
   assign all_ready = cancel_q && (all_shown_q || !desc_held_q || (state_q != CTL_RESET_CANCEL));
   assign show_all = all_ready && !one_shown_q;
-  assign all_taken = show_all && be_cancel_ready_i;
+
+  // An abrupt shutdown's cancel-all that is taken beside a waiting descriptor
+  // does not count for a reset, which then sends its own after that one.
+  assign all_taken = show_all && be_cancel_ready_i && !((state_q == CTL_RESET_CANCEL) && desc_held_q);
   assign be_cancel_valid_o = show_all || cancel_one_valid_i;
   assign be_cancel_o = show_all ? '{all: 1'b1, tag: '0} : '{all: 1'b0, tag: cancel_one_tag_i};
   assign cancel_one_ready_o = be_cancel_ready_i && !show_all;

@@ -40,19 +40,19 @@ valid. An FLR begins in the cycle after ``flr_req_i`` rises. From then on:
 2. One cancel-all is sent on ``be_cancel_o`` (all = 1). It is valid from
    the cycle after the reset request is seen, which is the cycle after
    CC.EN first reads 0 for a controller reset and the first cycle of an
-   FLR. If the port was already presenting a cancel-one, the cancel-all
-   follows in the cycle after that is taken. If the descriptor port was
-   presenting a descriptor when the reset began, the cancel-all waits
-   until that descriptor has been taken and is valid from the next cycle,
-   so it covers every descriptor the back end has seen. No descriptor is
-   taken after the cancel-all. A reset sends its own cancel-all even when
-   an abrupt shutdown has sent one. An abrupt shutdown's cancel-all that
-   the port is still presenting when the reset begins stays until taken.
-   It serves as the reset's if no descriptor is waiting beside it, and
-   otherwise the reset sends another once that descriptor has been taken.
-   An FLR does not wait a cycle before
-   its cancel-all, because dispatch has already stopped in its first cycle
-   and the only descriptor the port can show then is one that was waiting.
+   FLR. An FLR does not wait a cycle before its cancel-all, because
+   dispatch has already stopped in its first cycle and the only descriptor
+   the port can show then is one that was waiting. If the port was already
+   presenting a cancel-one, the cancel-all follows in the cycle after that
+   is taken. If the descriptor port was presenting a descriptor when the
+   reset began, the cancel-all waits until that descriptor has been taken
+   and is valid from the next cycle, so it covers every descriptor the back
+   end has seen. No descriptor is taken after the cancel-all. A reset sends
+   its own cancel-all even when an abrupt shutdown has sent one. An abrupt
+   shutdown's cancel-all that the port is still presenting when the reset
+   begins stays until taken. It serves as the reset's if no descriptor is
+   waiting beside it, and otherwise the reset sends another once that
+   descriptor has been taken.
 3. The sequencer waits until every back-end descriptor has been answered,
    every host read and write has returned and every buffer transaction has
    returned, and this has held for two consecutive cycles.

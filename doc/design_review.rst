@@ -163,8 +163,8 @@ head reads of its commands, or a CQE's SQHD can miss its own entry. The
 second rule rests on pipeline depth, as described in the interface
 specification's ordering section.
 
-Code review of the first landing
---------------------------------
+Code review of the first complete RTL
+-------------------------------------
 
 A read of the first complete RTL found the cases below. Each fix came with
 a test that fails on the RTL before it and passes after it, unless the row

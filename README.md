@@ -42,6 +42,9 @@ draws almost nothing.
 - The admin queue pair and 128 I/O queue pairs of up to 65,536 entries,
   created in hardware by Create I/O SQ and Create I/O CQ. Other admin
   commands go to firmware through a mailbox with data transfer requests.
+- Shadow doorbells at a 4-byte stride. A doorbell to a queue that does not
+  exist, beyond the queue size or past the CQ tail is dropped and raises an
+  event to firmware.
 - Read, Write, Flush, Write Zeroes and Dataset Management, checked for
   opcode, namespace (32), LBA range, MDTS (2 MiB), PSDT, fused and PRP
   offset, and split into 4 KiB chunks on buffer slots. Flush and Write
@@ -52,6 +55,9 @@ draws almost nothing.
   up to 256 bytes, data, CQE and MSI-X on one write ID in order. Each read
   client has its own beat buffer, so host R is never held by a stalled
   client.
+- PRP lists of up to 512 entries per command, read ahead of the data mover.
+  A poisoned, UR or CA host read fails only its own command, with Data
+  Transfer Error status.
 - Round robin and weighted round robin with an urgent class and
   arbitration burst, picked in one cycle in two levels.
 - CQ-full parking per CQ, so one full CQ never blocks the others.
@@ -60,7 +66,11 @@ draws almost nothing.
 - Abort by SQID and CID with fetch sequence numbers, and cancel-one to the
   back end for an aborted command's dispatched chunks.
 - One clock gate per datapath unit, an idle timer with ASPM idle hint and
-  an AMBA Q-channel with doorbell, FLR and MSI-X wake.
+  an AMBA Q-channel with doorbell, FLR and MSI-X wake. The queue tables and
+  every other RAM keep their contents while the instance is stopped.
+
+SGLs, end-to-end protection information, SR-IOV, a controller memory
+buffer and the host memory buffer are not supported.
 
 ## Running
 
@@ -84,7 +94,7 @@ Outside CI, `make model` runs the Murphi models (Debian package `rumur`),
 `make synth` synthesizes and times the whole design on ASAP7 (about 30
 minutes) and checks its reset from X in Icarus, `make -C syn synth-<unit>`
 synthesizes and times one unit alone, and `make pnr` runs the OpenROAD flow
-unit by unit (see `syn/README.rst`). After `make synth`, `make gl_test`
+unit by unit (see Synthesis and layout, Layout). After `make synth`, `make gl_test`
 runs one Write and one Read through the synthesized netlist in Icarus
 Verilog, from bring-up and queue creation to the MSI-X message.
 
@@ -140,7 +150,7 @@ routing, and tn_cmd has not been laid out (see the known issues and
 | `make pnr` fails for tn_sqf, tn_cq, tn_prp, tn_hif and tn_dma, which hold register-file macros, and tn_cmd has not been laid out on this release's RTL. tn_irq and tn_qtab had not finished routing. | After CTS, paths into the macros and inputs that go straight into flops fail hold by 200 to 380 ps, and the hold repair stops at the flow's buffer limit (tn_sqf, tn_prp, tn_hif, tn_dma) or leaves buffers the detailed placer cannot place (tn_cq, twice). The 50 ps clock uncertainty also applies to hold, and the port delays use one clock latency for both corners. `syn/README.rst` (Layout) gives each unit's best figure and the next step. tn_cmd (71,000 cells, 53,000 at the reduced sizes) needs more than two hours of layout. |
 | The gate-level top-level test (`make gl_test`) starts every flop without reset at 0 (or 1), not unknown. | With those flops unknown, the synthesized cone of the DMA read planner's offset turns unknown at its first load although the RTL selects a known value, and the unknowns reach the clock-gate enables. The RTL never reads those flops before writing them, and the test passes from 0 and from 1 alike (Synthesis and layout, Gate-level top-level test). The reset from unknown state is checked by `gl_reset_check`. |
 | While the buffer write channel is held, a Read or Dataset Management command fetched behind a write still waits for the channel to move. Flush and Write Zeroes pass the stalled write on their own path (`dispatch_under_write_hold`). | PRP records of all data commands come from tn_prp in one order, so the chunk sequencer takes data commands in order, and the write chunks ahead wait for tn_dma, whose chunk table stays full while buffer writes are held. |
-| Most cross-unit invariants are proved by bounded checks. The MSI-X-after-CQE rule of tn_irq, the reserve bound, the host write order of tn_hif and the tag rules of tn_sqf hold at every depth, the last with at most four fetches open. | The tag-life argument joins the complete tn_sqf proof with tn_cmd, tn_cq and tn_qtab proofs of depth 10 to 16 and holds to 10 cycles, which does not reach a back-end completion or a data move. `dv/formal/README.rst` gives each depth and what it covers. |
+| Most cross-unit invariants are proved by bounded checks. The MSI-X-after-CQE rule of tn_irq, the reserve bound, the host write order of tn_hif and the tag rules of tn_sqf hold at every depth, the last with at most four fetches open. | The tag-life argument joins the complete tn_sqf proof with tn_cmd, tn_cq and tn_qtab proofs of depth 10 to 16 and holds to 10 cycles, which does not reach a back-end completion or a data move. Formal proofs (Depths) gives each depth and what it covers. |
 | An APB access that tn_cmd's mailbox has accepted is dropped if the controller clear arrives before it is answered. | Found by reading the RTL, not by a test. It cannot be reached from the ports, because the CTL_ACK write that starts the clear holds the only APB engine until the clear is over and BAR0 accesses never reach tn_cmd. An assertion checks that every mailbox access is answered by its fourth cycle. |
 | A CQE's SQHD covering its own entry rests on a pipeline margin of one cycle. | The fetch-done reaches the queue table two cycles after the last beat and tn_cq reads the head at least two cycles after it takes the completion. A checker bound into every top-level test asserts the rule. |
 | One CQ drains one parked entry per pipeline round trip (about 7 cycles). | Drain rate only. Drain-ready CQs take turns. |

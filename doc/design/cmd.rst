@@ -86,10 +86,11 @@ chunks at LBA 10, 18 and 26 with NLB 7, 7 and 4. The sequencer keeps SLBA
 as its low 16 bits and two copies of the upper 48 bits (as is and plus
 one), so a chunk LBA is a 17-bit add and a select.
 
-A data chunk needs its PRP record and a free slot. It then goes to tn_dma
-on dmac with the slot address (SLOT_BASE + slot times 4 KiB), and its
-record (tag, chunk, kind, LBA, NLB, FUA, and the request number of a
-firmware transfer) is written into the slot record RAM. The rest depends on the kind of chunk:
+A data chunk needs its PRP record and a free slot. It then goes to tn_dma on
+dmac with the slot address (SLOT_BASE + slot times 4 KiB), and its record
+(tag, chunk, kind, LBA, NLB, FUA, and the request number of a firmware
+transfer) is written into the slot record RAM. The rest depends on the kind
+of chunk:
 
 ===================  ==========================================================
 Chunk                After dmac is taken
@@ -290,17 +291,16 @@ Dispatch stop
 With ``dispatch_en_i`` low no chunk, descriptor, PRP request or ``dgo`` is
 started. Responses are still taken. The descriptor port mux shows only a
 descriptor that it was already showing (``desc_locked_q``). Descriptors
-still held in the sequencer, the direct path or the response stage are
-taken from them and dropped, because the back end must see nothing after
-the stop and the clear drops their commands anyway. A good read response then frees its slot
-instead of starting the host move, and a filled write slot is freed instead
-of sent, both with 0/06h Internal Error. Commands still waiting to dispatch
-stay queued until the controller clear. ``idle_o`` is high when no
+still held in the sequencer, the direct path or the response stage are taken
+from them and dropped, because the back end must see nothing after the stop
+and the clear drops their commands anyway. A good read response then frees
+its slot instead of starting the host move, and a filled write slot is freed
+instead of sent, both with 0/06h Internal Error. Commands still waiting to
+dispatch stay queued until the controller clear. ``idle_o`` is high when no
 descriptor is at the back end, no move is with tn_dma, nothing is waiting in
-an output register (the direct path's included) or the response and
-progress stages, and the sequencer is not part way through dropping PRP
-records. It does not wait for the
-queued commands, which the next clear drops.
+an output register (the direct path's included) or the response and progress
+stages, and the sequencer is not part way through dropping PRP records. It
+does not wait for the queued commands, which the next clear drops.
 
 Transfer done events
 ^^^^^^^^^^^^^^^^^^^^

@@ -72,17 +72,18 @@ a cancel-one that was not taken. Cancel-all is shown when it is pending and
 presents stays until the back end takes it. RESET_CANCEL moves on only when
 the cancel-all itself is taken.
 
-In RESET_CANCEL the cancel-all also waits while a descriptor is on the
-port. tn_cmd shows no new descriptor once dispatch has stopped, but one that
-was already on the port must stay until taken, and a cancel-all taken ahead
-of it would not cover it. Since only a held descriptor can be there,
+In RESET_CANCEL the cancel-all also waits while a descriptor is on the port.
+tn_cmd shows no new descriptor once dispatch has stopped, but one that was
+already on the port must stay until taken, and a cancel-all taken ahead of
+it would not cover it. Since only a held descriptor can be there,
 ``desc_held_q`` (valid and not ready in the cycle before) stands for the
 port and keeps ``be_desc_valid_i`` off the cancel mux select.
 ``all_shown_q`` keeps the cancel-all up once it has been shown, because the
 wait must never pull it back. The assertion ``CtlOnlyHeldDescInReset``
 checks that the port shows exactly the held descriptor in RESET_CANCEL, and
-``CtlNoDescAfterCancelAll`` that it shows none from RESET_DRAIN to CLEAR. The mux select comes from two flops, which
-keeps the port's payload path short.
+``CtlNoDescAfterCancelAll`` that it shows none from RESET_DRAIN to CLEAR.
+The mux select comes from two flops, which keeps the port's payload path
+short.
 
 =========================  ===============  ==================================
 Pending                    ``one_shown_q``  Port shows
@@ -125,6 +126,7 @@ Abort slot is about to close. The waits for firmware are not busy, since
 firmware's APB access wakes the instance.
 
 Assertions cover the cancel handshake, a cancel-one held while shown, a
-one-cycle clear, enables only while ready, no enable while a reset cancel is pending, FLR clear only with
-clear, SHST complete only in SHUT_DONE or a later reset, the Abort count
-never underflowing and never passing the I/O tag count, and slot states.
+one-cycle clear, enables only while ready, no enable while a reset cancel is
+pending, FLR clear only with clear, SHST complete only in SHUT_DONE or a
+later reset, the Abort count never underflowing and never passing the I/O
+tag count, and slot states.

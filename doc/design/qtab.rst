@@ -158,12 +158,13 @@ SQs when a head doorbell on it is accepted, when it is created and when its
 ``cq_parked_i`` bit falls. Only the SQs bound to that CQ clear their blocked
 bit and try again, so SQs waiting on another full CQ spend no reserves.
 
-Every SQ compares its CQID copy with the CQ number of the event, 129 compares
-of 8 bits. To keep them off the path that produces the event, we register the
-CQ number first and compare in the next cycle. Two events can come in one cycle, one from the CQ pipeline and one
-parked bit, and both are registered. tn_cq empties at most one park list a
-cycle, so the falling parked bit is encoded as a CQ number. If more than one
-bit falls anyway, every blocked SQ is released, which costs only a retry.
+Every SQ compares its CQID copy with the CQ number of the event, 129
+compares of 8 bits. To keep them off the path that produces the event, we
+register the CQ number first and compare in the next cycle. Two events can
+come in one cycle, one from the CQ pipeline and one parked bit, and both are
+registered. tn_cq empties at most one park list a cycle, so the falling
+parked bit is encoded as a CQ number. If more than one bit falls anyway,
+every blocked SQ is released, which costs only a retry.
 
 A reserve reads the CQ state in stage 1 and sets the blocked bit in stage 3.
 A release of its CQ that is registered while the reserve is in stage 2 or 3

@@ -229,6 +229,7 @@ Firmware deletes a queue by writing CFG with exists 0. For an SQ it then
 polls OUTSTANDING until it reads zero before completing Delete I/O SQ. A
 write to BASE, SIZE or CFG of a queue that exists, other than clearing
 exists, is ignored and answered with PSLVERR. A read-only field ignores
-writes without PSLVERR, and reserved bits read as zero. A field write and a doorbell or queue operation on the same queue
-take effect in the order the queue table pipeline receives them, so
-firmware should delete a queue only after the host has stopped using it.
+writes without PSLVERR, and reserved bits read as zero. A field write and a
+doorbell or queue operation on the same queue take effect in the order the
+queue table pipeline receives them, so firmware should delete a queue only
+after the host has stopped using it.

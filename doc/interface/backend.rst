@@ -61,11 +61,12 @@ slot matched after some of its chunks had been dispatched. The back end
 still answers every descriptor exactly once, cancelled ones with any status.
 
 A cancel-one is presented only after every read descriptor of its command
-has been taken in an earlier cycle, so it covers all of them. The descriptor of a write or dataset management chunk whose
-data was still being read from the host when the Abort matched may follow
-the cancel-one, and the back end then carries it out as usual. The command
-completes only after its cancel-one has been taken, and its tag is freed
-only after that, so a cancel-one never reaches a tag that has been reused.
+has been taken in an earlier cycle, so it covers all of them. The descriptor
+of a write or dataset management chunk whose data was still being read from
+the host when the Abort matched may follow the cancel-one, and the back end
+then carries it out as usual. The command completes only after its
+cancel-one has been taken, and its tag is freed only after that, so a
+cancel-one never reaches a tag that has been reused.
 
 Cancel-one and cancel-all share the port. A cancel that the port is
 presenting stays until it is taken. When both are waiting and neither is

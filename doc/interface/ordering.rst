@@ -3,7 +3,7 @@ Ordering
 
 The host sees the controller through two kinds of traffic: its own register
 writes on BAR0, and the controller's reads and writes of host memory on the
-AXI4 master. This section gives the order the host can rely on, and the
+AXI4 master. The host can rely on the order given here, and on the stated
 outcome wherever two requests meet on one queue, one vector or one table
 entry. Where the outcome depends on which request is taken first, both
 outcomes are allowed and the order is said to be free.

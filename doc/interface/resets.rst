@@ -58,9 +58,10 @@ valid. An FLR begins in the cycle after ``flr_req_i`` rises. From then on:
    in the same cycle and stays high until ``flr_req_i`` falls.
 
 On an idle controller whose back end takes the cancel at once, steps 1 to 4
-take at most eight cycles, and the rest waits only for firmware. If ``flr_req_i`` rises during a controller
-reset, that reset becomes an FLR. If CC.EN is cleared while the admin
-queues are being loaded, the load finishes first and the reset follows.
+take at most eight cycles, and the rest waits only for firmware. If
+``flr_req_i`` rises during a controller reset, that reset becomes an FLR. If
+CC.EN is cleared while the admin queues are being loaded, the load finishes
+first and the reset follows.
 
 The AXI4-Lite and APB ports keep working through both sequences. A doorbell
 written while CSTS.RDY is still 1 reaches the queue table, but the clear

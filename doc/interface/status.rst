@@ -4,9 +4,8 @@ Errors and status
 Every fetched command completes once, with its status in CQE DW3 [31:17]
 (SCT [10:8] and SC [7:0] of that field, DNR [14]). The block decides most
 statuses itself, and firmware gives the status of the admin commands it
-answers. This section lists every error the block finds and the order in
-which it looks for them, so a command that fails several checks has exactly
-one expected status.
+answers. The block looks for errors in a fixed order, so a command that
+fails several checks has exactly one expected status.
 
 I/O commands
 ~~~~~~~~~~~~

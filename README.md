@@ -105,24 +105,24 @@ uniform from 200 to 1,000 cycles in every top-level test.
 
 | figure | measured | target | make target (test) |
 | --- | --- | --- | --- |
-| host W payload beats per cycle, 128 KiB reads at QD 64 | 1.000 | 0.88 | `test` (perf_read_128k) |
-| host R payload beats per cycle, 128 KiB writes | 0.998 | 0.85 | `test` (perf_write_128k) |
-| cycles per command, 512-byte random reads over 64 queues | 38.3 | 40 | `test` (perf_rand_512) |
-| doorbell to SQE read request, awake | 13 cycles | 20 | `test` (db_latency, db_latency_busy, db_latency_under_write) |
-| back-end response to CQE write | 10 cycles | 16 | `test` (cpl_latency) |
-| fetch, PRP, DMA clock enables at 20,000 4 KiB reads/s | 0.07%, 0.04%, 0.73% | 2% | `test` (low_rate_power) |
-| doorbell to a quiesced instance to SQE read | 22 cycles | 48 | `test` (qchan_wake_latency) |
-| RTL line and branch coverage | 98.9%, 98.0% | 90% | `coverage` |
+| host W beats carrying payload, 128 KiB reads at QD 64 | 100.0% of cycles | at least 88% of W beats | `test` (perf_read_128k) |
+| host R beats carrying payload, 128 KiB writes | 99.8% of cycles | at least 85% of R beats | `test` (perf_write_128k) |
+| cycles per command, 512-byte random reads over 64 queues | 38.3 | one command every 40 cycles, sustained | `test` (perf_rand_512) |
+| doorbell to SQE read request, awake | 13 cycles | within 20 cycles | `test` (db_latency, db_latency_busy, db_latency_under_write) |
+| back-end response to CQE write | 10 cycles | within 16 cycles | `test` (cpl_latency) |
+| fetch, PRP, DMA clock enables at 20,000 4 KiB reads/s on one queue | 0.07%, 0.04%, 0.73% of cycles | at most 2% of cycles | `test` (low_rate_power) |
+| doorbell to a quiesced instance to SQE read | 22 cycles | within 48 cycles | `test` (qchan_wake_latency) |
+| RTL line and branch coverage | 98.9%, 98.0% | 90% of lines and branches | `coverage` |
 | cover points hit | 38 of 38 | all | `coverage` |
 | worst setup slack, slow corner, before placement | +176.1 ps, no failing endpoint | 0 | `synth` |
 | cells, area (macros included) | 317,486, 95,699 um2 | | `synth` |
 | control outputs unknown after reset from X | 0 of 200 cycles | 0 | `synth` (gl_reset_check) |
 | gate-level Write and Read with CQEs and MSI-X | pass, 883 cycles | pass | `gl_test` |
-| mutants killed or proved equivalent | 30 of 30 (26 killed, 4 proved), none waived | 30 | `mutants` |
+| mutants killed or proved equivalent | 30 of 30 (26 killed, 4 proved), none waived | 30, at most two waived | `mutants` |
 
 The payload figures count payload beats per clock cycle over the middle of
-the run. As a share of all beats on the channel they are above 0.998,
-because CQE and MSI-X writes are rare next to the data.
+the run, which can never exceed their share of the beats on the channel
+(1.000 and 0.998 in the same runs).
 
 The `synth` and `gl_test` figures come from the RTL as it stood before its
 last change, the stop of dispatch and of the data mover at reset.

@@ -1,10 +1,10 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only
-the requirements and the plan. They worked concrete cases through it and
-reported faults they could show. A second review of the plan added the
-cases numbered SR-1 to SR-6. Each row gives the failing case, its severity,
+The architecture was reviewed before design work from the requirements and
+the plan alone. Concrete cases were worked through it, and only faults that
+could be shown were reported. A second review of the plan added the cases
+numbered SR-1 to SR-6. Each row gives the failing case, its severity,
 the fix that went into the design and the test or run that covers it.
 
 .. list-table::

@@ -327,26 +327,14 @@ and firmware then reads A and B.
 Firmware registers
 ^^^^^^^^^^^^^^^^^^
 
-The namespace table and mailbox registers are listed in the APB register
-map. These rules are ours:
+The namespace table and mailbox registers, and the writes that are refused
+with PSLVERR, are given in the APB register map. These rules are ours:
 
-* MB_HOLD, XFER_CTRL and CPL_CTRL take admin tags only. Another tag gets
-  PSLVERR and no effect.
-* XFER_CTRL is refused with PSLVERR when the length is 0, above 4096 or not
-  a multiple of 4, when XFER_OFFSET modulo 4096 plus the length is above
-  4096, or when four transfers are outstanding. A transfer is outstanding
-  from its request until firmware reads its done event, which is what
-  MB_STATUS bit 31 shows.
-* XFER_TOTAL keeps its value across requests and is copied into each one
-  when XFER_CTRL is written.
-* CPL_CTRL is refused with PSLVERR when four completions are already
-  queued. It also clears the tag's hold mark. A queued completion waits,
-  in order, until its tag has no transfer in flight.
+* Completion requests wait in one four-entry queue, in order, each until
+  its tag has no transfer in flight.
 * An SQE window read is answered four cycles after the register bus takes
   it, whatever dispatch is doing, and also while a controller reset or FLR
   drains. An assertion in the mailbox checks that no access is held longer.
-* A write to a read-only mailbox register is ignored, and a read of a
-  write-only one returns zero. Offset +0xC of a namespace entry is unmapped.
 * The namespace table is cleared by ``rst_ni`` and by FLR, not by a
   controller reset. Everything else here is cleared by the controller clear.
 

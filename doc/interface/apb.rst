@@ -202,6 +202,18 @@ completion request is held until every transfer of its tag is done, then
 completes the command like any other (same CQE path, same ordering). A
 held tag (MB_HOLD) does not count as in flight for idle and shutdown.
 
+MB_HOLD, XFER_CTRL and CPL_CTRL take admin tags (0 to 15) only. A write that
+names another tag is answered with PSLVERR and has no effect. A write to
+XFER_CTRL is also refused that way when the length is 0, above 4096 or not a
+multiple of 4, when XFER_OFFSET modulo 4096 plus the length is above 4096,
+or when four transfers are outstanding. A transfer is outstanding from its
+request until firmware reads its done event, and MB_STATUS bit 31 is set
+while four are. A write to CPL_CTRL is refused the same way when four
+completion requests are already queued. An accepted CPL_CTRL write also
+clears the tag's MB_HOLD mark. Writes to a read-only mailbox register, the
+SQE window included, are ignored, and reads of a write-only one return zero,
+both without PSLVERR.
+
 Queue tables
 ~~~~~~~~~~~~
 

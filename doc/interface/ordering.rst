@@ -117,6 +117,11 @@ Firmware queue table write     They take effect in the order the queue table
 and traffic on that queue      receives them, as given under Queue tables.
                                Firmware deletes a queue only once the host
                                has stopped using it and OUTSTANDING reads 0.
+Namespace table write and a    The command is checked against the entry as
+command on that namespace      it stands when it is decoded. A write
+                               answered on APB before the command's SQ tail
+                               doorbell was written is always seen. For a
+                               command already fetched the order is free.
 =============================  ===============================================
 
 Internal rules behind these outcomes

@@ -80,9 +80,10 @@ The test command, which CI runs, is:
 make lint elab formal coverage mutants test
 ```
 
-`make lint` runs Verilator `-Wall` and slang (every warning, as errors,
-waivers listed in the Makefile) on the release build and on the reduced
-build (`TN_SMALL`). `make elab` reads the design into Yosys and fails on a
+`make lint` runs Verilator `-Wall` and slang (every warning, as errors)
+on the release build and on the reduced build (`TN_SMALL`). Each waiver
+carries its reason, in `rtl/lint/verilator.vlt` or next to the slang flags
+in the Makefile. `make elab` reads the design into Yosys and fails on a
 latch outside the clock gate, a combinational loop, or an undriven or
 multiply driven net. `make formal` runs the SymbiYosys tasks in
 `dv/formal`. `make coverage` builds both test suites with line and branch

@@ -95,9 +95,10 @@ Outside CI, `make model` runs the Murphi models (Debian package `rumur`),
 `make synth` synthesizes and times the whole design on ASAP7 (about 30
 minutes) and checks its reset from X in Icarus, `make -C syn synth-<unit>`
 synthesizes and times one unit alone, and `make pnr` runs the OpenROAD flow
-unit by unit (see Synthesis and layout, Layout). After `make synth`, `make gl_test`
-runs one Write and one Read through the synthesized netlist in Icarus
-Verilog, from bring-up and queue creation to the MSI-X message.
+unit by unit, as Synthesis and layout describes under Layout. After `make
+synth`, `make gl_test` runs one Write and one Read through the synthesized
+netlist in Icarus Verilog, from bring-up and queue creation to the MSI-X
+message.
 
 ## Measured results
 

@@ -115,7 +115,7 @@ Decisions from the models
 -------------------------
 
 The queue protocol and this pipeline were model-checked before the RTL was
-written (see the models' README). They led to these choices.
+written (see Protocol models). They led to these choices.
 
 - Both appends and unlinks happen in the resolve stage, one per cycle. A
   list therefore never sees an append and an unlink in the same cycle, and

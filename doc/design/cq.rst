@@ -1,5 +1,5 @@
-tn_cq: completion unit
-======================
+tn_cq
+~~~~~
 
 tn_cq turns a completion request from tn_cmd into a CQE in host memory. It
 looks up the command's SQID, CQID and CID by tag, posts to the CQ through the
@@ -11,7 +11,7 @@ and written when the host frees space, so one full CQ never holds up the
 others.
 
 Pipeline
---------
+^^^^^^^^
 
 Every attempt to post goes through the same stages, whether it is a fresh
 completion or the head of a park list.
@@ -69,7 +69,7 @@ sources alternate. The read goes out with its post, so SQHD values follow
 post order, which is slot order in the CQ.
 
 Park lists
-----------
+^^^^^^^^^^
 
 ========================  ===================================================
 State                     Where
@@ -112,7 +112,7 @@ drain-ready only when no drain event arrived since the attempt was picked
 (the drain seen bit). A wasted retry is possible, a lost drain is not.
 
 Decisions from the models
--------------------------
+^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The queue protocol and this pipeline were model-checked before the RTL was
 written (see Protocol models). They led to these choices.
@@ -132,7 +132,7 @@ written (see Protocol models). They led to these choices.
   This keeps park order and is not needed for correctness.
 
 Completions disabled and clear
-------------------------------
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 While ``cpl_en_i`` is low, completion requests are accepted and dropped, no
 new drain is picked, attempts not yet posted are dropped, attempts already
@@ -145,7 +145,7 @@ rise again before that clear, because the drain busy bits are all cleared
 while it is low.
 
 Power
------
+^^^^^
 
 ``busy_o`` is high while any stage, FIFO entry, pick or head update is held,
 or a CQ is ready to drain. An attempt waiting for its answers is not busy,

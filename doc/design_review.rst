@@ -1,10 +1,10 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only
-the requirements and the plan. They worked concrete cases through it and
-reported faults they could show. A second review of the plan added the
-cases numbered SR-1 to SR-6. Each row gives the failing case, its severity,
+The architecture was reviewed before design work from the requirements and
+the plan alone. Concrete cases were worked through it, and only faults that
+could be shown were reported. A second review of the plan added the cases
+numbered SR-1 to SR-6. Each row gives the failing case, its severity,
 the fix that went into the design and the test or run that covers it.
 
 .. list-table::
@@ -163,8 +163,8 @@ head reads of its commands, or a CQE's SQHD can miss its own entry. The
 second rule rests on pipeline depth, as described in the interface
 specification's ordering section.
 
-Code review of the first landing
---------------------------------
+Code review of the first complete RTL
+-------------------------------------
 
 A read of the first complete RTL found the cases below. Each fix came with
 a test that fails on the RTL before it and passes after it, unless the row

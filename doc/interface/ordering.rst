@@ -3,7 +3,7 @@ Ordering
 
 The host sees the controller through two kinds of traffic: its own register
 writes on BAR0, and the controller's reads and writes of host memory on the
-AXI4 master. This section gives the order the host can rely on, and the
+AXI4 master. The host can rely on the order given here, and on the stated
 outcome wherever two requests meet on one queue, one vector or one table
 entry. Where the outcome depends on which request is taken first, both
 outcomes are allowed and the order is said to be free.
@@ -117,6 +117,11 @@ Firmware queue table write     They take effect in the order the queue table
 and traffic on that queue      receives them, as given under Queue tables.
                                Firmware deletes a queue only once the host
                                has stopped using it and OUTSTANDING reads 0.
+Namespace table write and a    The command is checked against the entry as
+command on that namespace      it stands when it is decoded. A write
+                               answered on APB before the command's SQ tail
+                               doorbell was written is always seen. For a
+                               command already fetched the order is free.
 =============================  ===============================================
 
 Internal rules behind these outcomes

@@ -134,6 +134,10 @@ class Env {
   bool strict_msix = true;           // one message per CQE, with coalescing off
   bool coalescing = false;           // a message covers every CQE of its vector before it
   uint64_t quiet_from = UINT64_MAX;  // no CQE or MSI-X may be issued from this cycle on
+  // A test that races a mask against a message, or rewrites Message Data
+  // under one, judges those messages itself
+  bool msix_mask_race = false;
+  std::function<bool(unsigned vector, uint32_t data)> msix_data_ok;
 
   // Firmware view
   uint64_t evt_count[EV_COUNT]{};
@@ -1194,7 +1198,13 @@ class Env {
       unsigned v = (a0 - MSIX_BASE) / 4;
       TB_CHECK(bytes.size() == 4 && (a0 & 3) == 0, "MSI-X write of %zu bytes", bytes.size());
       uint32_t data = host.mem.rd32(a0);
-      TB_CHECK(data == msix_data[v], "MSI-X vector %u data %x, expected %x", v, data, msix_data[v]);
+      TB_CHECK(msix_data_ok ? msix_data_ok(v, data) : data == msix_data[v], "MSI-X vector %u data %x, expected %x", v,
+               data, msix_data[v]);
+      if (msix_mask_race) {
+        msix_count[v]++;
+        if (on_msix) on_msix(v, w.aw_cycle);
+        return;
+      }
       TB_CHECK(!msix_masked[v], "MSI-X message for masked vector %u", v);
       TB_CHECK(top->msix_en_i && !top->msix_fmask_i, "MSI-X message while MSI-X is disabled or masked");
       TB_CHECK(msix_pending_cqe[v] > 0 || msix_held[v], "MSI-X message for vector %u with no CQE before it", v);

@@ -217,6 +217,7 @@ class Backend {
   double bp = 0.0;
   bool hold_rsp = false;   // hold every response back, used to load the design
   bool hold_desc = false;  // descriptor ready low while set
+  std::function<bool(const BeDesc&)> hold_if;  // answers held back while true
   std::set<std::pair<unsigned, uint64_t>> media_err;
   std::function<void(const BeDesc&)> on_desc;
   std::function<void(const BeDesc&, unsigned status)> on_rsp;
@@ -302,7 +303,7 @@ class Backend {
     if (!rsp_valid_ && !hold_rsp && !chance(bp)) {
       std::vector<size_t> ready;
       for (size_t i = 0; i < pend_.size(); i++)
-        if (pend_[i].due <= now) ready.push_back(i);
+        if (pend_[i].due <= now && !(hold_if && hold_if(pend_[i]))) ready.push_back(i);
       if (!ready.empty()) {
         size_t i = ready[urand(0, ready.size() - 1)];
         rsp_ = pend_[i];

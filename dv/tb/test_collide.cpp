@@ -1,0 +1,894 @@
+// Requests that meet on one queue, vector, slot or register
+#include "tests.h"
+
+namespace tb {
+
+// Runs first, then second d cycles later, or second first when d is negative
+static Task<> at_offset(int d, std::function<void()>& first, std::function<void()>& second) {
+  if (d < 0) {
+    second();
+    co_await cycles(-d);
+    first();
+  } else {
+    first();
+    co_await cycles(d);
+    second();
+  }
+}
+
+static Task<bool> done_within(CmdP c, uint64_t limit) {
+  uint64_t t0 = log().cycle;
+  co_await until([c = c.get(), t0, limit] { return c->done || c->dropped || log().cycle - t0 > limit; });
+  co_return c->done;
+}
+
+static Task<> op_done(RegOpP op) {
+  co_await until([op = op.get()] { return op->done; });
+}
+
+// Submits a command and holds every back-end answer until the test lets go,
+// so the answer can be placed on a chosen cycle
+static Task<> held_answer(Env& env, unsigned q, CmdP c) {
+  env.be.hold_rsp = true;
+  uint64_t descs = env.be.descs;
+  env.submit(q, c);
+  co_await until([&env, descs] { return env.be.descs > descs; });
+  co_await cycles(20);
+}
+
+// Lets a held answer go, and runs the other request d cycles after it
+static Task<> release_at(Env& env, int d, std::function<void()>& other) {
+  std::function<void()> release = [&env] { env.be.hold_rsp = false; };
+  co_await at_offset(d, release, other);
+}
+
+// One round: the answer of a new command is held, then let go d cycles
+// before the other request, and both are waited for
+static Task<bool> race_answer(Env& env, unsigned q, CmdP c, int d, std::function<void()>& other, RegOpP& op) {
+  co_await held_answer(env, q, c);
+  co_await release_at(env, d, other);
+  if (op) co_await op_done(op);
+  if (co_await done_within(c, 5000)) co_return true;
+  fail("offset %d: command not completed", d);
+  co_return false;
+}
+
+// Consumes every entry posted to a CQ on the host side, without a doorbell
+static unsigned host_reap(Env& env, unsigned q) {
+  HostCq& h = env.cq[q];
+  while (h.reaped < h.posted) {
+    uint32_t dw3 = env.host.mem.rd32(h.base + 16ull * h.head + 12);
+    TB_CHECK(((dw3 >> 16) & 1) == h.phase, "CQ %u entry %u phase %u, host expects %u", q, h.head, (dw3 >> 16) & 1,
+             h.phase);
+    h.head = (h.head + 1) % h.size;
+    if (h.head == 0) h.phase = !h.phase;
+    h.reaped++;
+  }
+  return h.head;
+}
+
+// Short host and back-end latencies, so a round of a sweep is short
+static void fast_peers(Env& env) {
+  env.host.lat_min = 20;
+  env.host.lat_max = 60;
+  env.be.lat_min = env.be.lat_max = 2;
+}
+
+// AW cycle of every CQE, by command
+using CqeTimes = std::shared_ptr<std::map<const Cmd*, uint64_t>>;
+static CqeTimes record_cqe_times(Env& env) {
+  auto times = std::make_shared<std::map<const Cmd*, uint64_t>>();
+  env.on_cqe_seen = [times](unsigned, const Cmd& c, uint64_t aw) { (*times)[&c] = aw; };
+  return times;
+}
+
+// Vector 1 and a pair whose CQ of four entries the test reaps itself
+static Task<bool> small_cq_pair(Env& env) {
+  co_await env.fw_init();
+  if (!co_await env.enable()) co_return false;
+  co_await env.setup_msix(1);
+  if (!co_await env.create_cq(1, 4, 1)) co_return false;
+  if (!co_await env.create_sq(1, 16, 1)) co_return false;
+  fast_peers(env);
+  env.cq[1].reap = false;
+  co_return true;
+}
+
+// One outcome per offset, in sweep order. Once the later request is seen
+// taken first, every later offset must show the same.
+using Sweep = std::vector<std::pair<int, bool>>;
+
+static void check_one_switch(const char* what, const Sweep& seen) {
+  std::string line;
+  for (size_t i = 0; i < seen.size(); i++) {
+    line += seen[i].second ? '1' : '0';
+    if (i && seen[i - 1].second && !seen[i].second)
+      fail("%s: offset %d showed the second order, offset %d the first", what, seen[i - 1].first, seen[i].first);
+  }
+  std::printf("FIGURE %s offsets %d..%d orders %s\n", what, seen.front().first, seen.back().first, line.c_str());
+}
+
+static uint32_t dberr(unsigned value, unsigned qid, bool cq, unsigned reason) {
+  return value | qid << 16 | (cq ? 1u : 0u) << 24 | reason << 25;
+}
+
+// CQ head doorbell against a post on that CQ. A full CQ of four entries
+// frees its slots in the cycles around the answer of a held completion, and
+// the completion is written once whichever the queue table takes first.
+// Then a doorbell that releases exactly the slot being posted is valid only
+// when the post was taken first, and is otherwise dropped with reason 2.
+TB_TEST(collide_cq_head_post) {
+  if (!co_await small_cq_pair(env)) co_return;
+  if (!co_await env.create_cq(2, 8, 1)) co_return;
+  if (!co_await env.create_sq(2, 16, 2)) co_return;
+  env.cq[2].reap = false;
+  auto cqe_aw = record_cqe_times(env);
+
+  // Full CQ
+  for (int d = -8; d <= 12 && !log().failed; d++) {
+    std::vector<CmdP> fill;
+    for (int i = 0; i < 3; i++) fill.push_back(env.submit(1, env.make_flush(1)));
+    for (auto& c : fill) co_await env.wait_done(c);
+    auto x = env.make_flush(1);
+    unsigned head = host_reap(env, 1);
+    RegOpP db;
+    std::function<void()> ring = [&env, &db, head] { db = env.bar.post(0x1004 + 8, head); };
+    if (!co_await race_answer(env, 1, x, d, ring, db)) break;
+    co_await cycles(50);
+    uint32_t phase = co_await env.apb.read(f_cq(1, QF_HEAD));
+    uint32_t shadow = co_await env.apb.read(f_cq(1, QF_DB));
+    TB_CHECK(!(phase & 2), "offset %d: CQ 1 waiting bit still set after its drain, PHASE %x", d, phase);
+    TB_CHECK(shadow == head, "offset %d: CQ 1 head shadow %u, doorbell wrote %u", d, shadow, head);
+    unsigned after = host_reap(env, 1);
+    co_await env.bar.write(0x1004 + 8, after);
+  }
+
+  // Doorbell one past the tail while the tail slot is posted
+  Sweep seen;
+  for (int d = -8; d <= 12 && !log().failed; d++) {
+    HostCq& h = env.cq[2];
+    unsigned tail = h.head;
+    unsigned value = (tail + 1) % h.size;
+    uint64_t events = env.evt_count[EV_INV_DB];
+    auto x = env.make_flush(1);
+    RegOpP db;
+    std::function<void()> ring = [&env, &db, value] { db = env.bar.post(0x1004 + 16, value); };
+    if (!co_await race_answer(env, 2, x, d, ring, db)) break;
+    co_await cycles(300);
+    bool invalid = env.evt_count[EV_INV_DB] > events;
+    uint32_t shadow = co_await env.apb.read(f_cq(2, QF_DB));
+    if (invalid) {
+      uint32_t want = dberr(value, 2, true, 2);
+      TB_CHECK(!env.dberr_info.empty() && env.dberr_info.back() == want, "offset %d: DBERR_INFO %08x, expected %08x",
+               d, env.dberr_info.empty() ? 0 : env.dberr_info.back(), want);
+      TB_CHECK(shadow == tail, "offset %d: dropped head doorbell moved the head shadow to %u from %u", d, shadow, tail);
+      TB_CHECK(db->accepted <= (*cqe_aw)[x.get()],
+               "offset %d: head doorbell taken after the CQE was issued was still dropped as past the tail", d);
+    } else {
+      TB_CHECK(shadow == value, "offset %d: head shadow %u after a valid doorbell of %u", d, shadow, value);
+    }
+    seen.push_back({d, !invalid});
+    unsigned after = host_reap(env, 2);
+    co_await env.bar.write(0x1004 + 16, after);
+  }
+  check_one_switch("collide_head_past_tail", seen);
+  env.on_cqe_seen = nullptr;
+  co_await env.drain();
+}
+
+// Message Data rewritten in the cycles around the CQE of a held completion.
+// The message carries the old or the new data, and the new data whenever the
+// table write was answered before the CQE was issued.
+TB_TEST(collide_msix_rewrite) {
+  if (!co_await bringup(env, 1, 64)) co_return;
+  fast_peers(env);
+  auto allowed = std::make_shared<std::set<uint32_t>>();
+  auto msgs = std::make_shared<std::vector<std::pair<uint32_t, uint64_t>>>();
+  env.msix_data_ok = [&env, allowed, msgs](unsigned v, uint32_t data) {
+    if (v != 1) return data == env.msix_data[v];
+    msgs->push_back({data, 0});
+    return allowed->count(data) > 0;
+  };
+  env.on_msix = [msgs](unsigned v, uint64_t aw) {
+    if (v == 1) msgs->back().second = aw;
+  };
+  auto cqe_aw = record_cqe_times(env);
+
+  Sweep seen;
+  for (int d = -10; d <= 16 && !log().failed; d++) {
+    uint32_t old_data = env.msix_data[1], new_data = 0x5000 + (uint32_t)(d + 10);
+    *allowed = {old_data, new_data};
+    size_t before = msgs->size();
+    auto x = env.make_flush(1);
+    RegOpP w;
+    std::function<void()> rewrite = [&env, &w, new_data] { w = env.bar.post(0x2008 + 16, new_data); };
+    if (!co_await race_answer(env, 1, x, d, rewrite, w)) break;
+    co_await cycles(300);
+    TB_CHECK(msgs->size() == before + 1, "offset %d: %zu messages for one CQE", d, msgs->size() - before);
+    if (msgs->size() != before + 1) break;
+    auto [data, aw] = msgs->back();
+    uint64_t cqe = (*cqe_aw)[x.get()];
+    if (w->finished < cqe)
+      TB_CHECK(data == new_data, "offset %d: table write answered @%llu before the CQE @%llu, message data %x", d,
+               (unsigned long long)w->finished, (unsigned long long)cqe, data);
+    if (data == new_data)
+      TB_CHECK(w->accepted <= aw, "offset %d: message @%llu carries data written @%llu", d, (unsigned long long)aw,
+               (unsigned long long)w->accepted);
+    seen.push_back({d, data == old_data});
+    env.msix_data[1] = new_data;
+    *allowed = {new_data};
+  }
+  check_one_switch("collide_msix_rewrite", seen);
+  env.msix_data_ok = nullptr;
+  env.on_msix = nullptr;
+  env.on_cqe_seen = nullptr;
+  co_await env.drain();
+}
+
+// Vector mask, then the function mask, set in the cycles around the CQE of a
+// held completion. The message goes out before the mask or is held in the
+// PBA, never both and never neither, and a held one is sent once at unmask.
+TB_TEST(collide_msix_mask) {
+  if (!co_await bringup(env, 1, 64)) co_return;
+  fast_peers(env);
+  env.msix_mask_race = true;
+  env.strict_msix = false;
+  auto cqe_aw = record_cqe_times(env);
+
+  for (int function = 0; function < 2 && !log().failed; function++) {
+    Sweep seen;
+    for (int d = -10; d <= 24 && !log().failed; d++) {
+      uint64_t before = env.msix_count[1];
+      auto x = env.make_flush(1);
+      RegOpP w;
+      uint64_t raised = 0;
+      std::function<void()> mask = [&env, &w, &raised, function] {
+        if (function) {
+          env.top->msix_fmask_i = 1;
+          raised = env.now;
+        } else {
+          w = env.bar.post(0x200c + 16, 1);
+        }
+      };
+      if (!co_await race_answer(env, 1, x, d, mask, w)) break;
+      co_await cycles(400);
+      uint64_t sent = env.msix_count[1] - before;
+      bool pending = ((co_await env.bar.read(0x3000)) >> 1) & 1;
+      TB_CHECK(sent + pending == 1, "%s mask offset %d: %llu messages sent and PBA bit %u for one CQE",
+               function ? "function" : "vector", d, (unsigned long long)sent, pending);
+      uint64_t cqe = (*cqe_aw)[x.get()];
+      if (w && w->finished < cqe)
+        TB_CHECK(pending && !sent, "vector mask offset %d: mask answered @%llu before the CQE @%llu was not seen", d,
+                 (unsigned long long)w->finished, (unsigned long long)cqe);
+      seen.push_back({d, !pending});
+      if (function) {
+        env.top->msix_fmask_i = 0;
+      } else {
+        co_await env.bar.write(0x200c + 16, 0);
+      }
+      co_await cycles(400);
+      TB_CHECK(env.msix_count[1] - before == 1, "%s mask offset %d: %llu messages in all for one CQE",
+               function ? "function" : "vector", d, (unsigned long long)(env.msix_count[1] - before));
+      uint32_t pba = co_await env.bar.read(0x3000);
+      TB_CHECK(!(pba & 2), "%s mask offset %d: PBA bit still set after unmask", function ? "function" : "vector", d);
+    }
+    check_one_switch(function ? "collide_function_mask" : "collide_vector_mask", seen);
+  }
+  env.on_cqe_seen = nullptr;
+  env.msix_mask_race = false;
+  co_await env.drain();
+}
+
+// Waits for Abort slot 0 to close, then releases it
+static Task<uint32_t> close_abort_slot(Env& env, int d) {
+  uint64_t t0 = env.now;
+  uint32_t st = 0;
+  for (;;) {
+    st = co_await env.apb.read(f_abort_ctrl(0));
+    if ((st & 2) || env.now - t0 > 20000) break;
+    co_await cycles(8);
+  }
+  TB_CHECK(st & 2, "offset %d: Abort slot never closed, ABORT_CTRL %x", d, st);
+  co_await env.apb.write(f_abort_ctrl(0), 2);
+  uint32_t idle = co_await env.apb.read(f_abort_ctrl(0));
+  TB_CHECK(idle == 0, "offset %d: Abort slot reads %x after release", d, idle);
+  co_return st;
+}
+
+// Abort slot armed in the cycles around its target's own progress. A
+// one-chunk read whose only chunk is out has nothing left to check, so it
+// completes and the slot closes as not aborted. A two-chunk read armed around
+// the take of its first chunk may go either way, and the slot, the CQE and
+// the cancel-one must agree.
+TB_TEST(collide_abort_completion) {
+  if (!co_await bringup(env, 1, 64)) co_return;
+  fast_peers(env);
+
+  // One chunk, answered around the arm. ABORT_ID goes on the bus just
+  // ahead of the arm, so the arm ends about five cycles after its push.
+  for (int d = -12; d <= 6 && !log().failed; d++) {
+    uint64_t closed = env.evt_count[EV_ABORT_CLOSED];
+    auto x = env.make_rw(false, 1, 64 * (d + 12), 7);
+    RegOpP arm;
+    std::function<void()> arm_slot = [&env, &arm, x] {
+      env.apb.push(true, f_abort_id(0), x->cid | 1u << 16);
+      arm = env.apb.push(true, f_abort_ctrl(0), 1);
+    };
+    if (!co_await race_answer(env, 1, x, d, arm_slot, arm)) break;
+    uint32_t st = co_await close_abort_slot(env, d);
+    TB_CHECK(!(st & 4), "offset %d: slot closed as aborted for a command with no chunk left", d);
+    co_await cycles(100);
+    TB_CHECK(env.evt_count[EV_ABORT_CLOSED] > closed, "offset %d: no Abort slot closed event", d);
+  }
+
+  // Two chunks, the first one's descriptor taken around the arm
+  Sweep seen;
+  for (int d : {-400, -40, -8, -6, -4, -3, -2, -1, 0, 1, 2, 3, 4, 6, 8, 40}) {
+    if (log().failed) break;
+    uint64_t cancels = env.be.cancels;
+    auto x = env.make_rw(false, 1, 2048 + 64 * (d + 400), 15);
+    x->any_status = true;
+    env.be.hold_desc = true;
+    env.submit(1, x);
+    co_await until([&env] { return (bool)env.top->be_desc_valid_o; });
+    co_await env.apb.write(f_abort_id(0), x->cid | 1u << 16);
+    co_await cycles(20);
+    RegOpP arm;
+    std::function<void()> release = [&env] { env.be.hold_desc = false; };
+    std::function<void()> arm_slot = [&env, &arm] { arm = env.apb.push(true, f_abort_ctrl(0), 1); };
+    co_await at_offset(d, release, arm_slot);
+    co_await op_done(arm);
+    if (!co_await done_within(x, 20000)) {
+      fail("offset %d: two-chunk read not completed", d);
+      break;
+    }
+    uint32_t st = co_await close_abort_slot(env, d);
+    bool aborted = st & 4;
+    TB_CHECK(x->status == (aborted ? ST_ABORT_REQ : ST_OK), "offset %d: slot %s, CQE status %03x", d,
+             aborted ? "aborted" : "not aborted", x->status);
+    TB_CHECK(env.be.cancels - cancels == (aborted ? 1u : 0u), "offset %d: %llu cancels for a slot %s", d,
+             (unsigned long long)(env.be.cancels - cancels), aborted ? "aborted" : "not aborted");
+    if (!aborted) TB_CHECK(x->descs == 2, "offset %d: completed read sent %u descriptors", d, x->descs);
+    seen.push_back({d, !aborted});
+  }
+  check_one_switch("collide_abort_dispatch", seen);
+  co_await env.drain();
+}
+
+static Task<bool> wait_not_ready(Env& env) {
+  uint64_t t0 = env.now;
+  for (;;) {
+    uint32_t csts = co_await env.bar.read(R_CSTS);
+    if (!(csts & 1)) co_return true;
+    if (env.now - t0 > 200000) {
+      fail("CSTS.RDY still set long after CC.EN was cleared");
+      co_return false;
+    }
+    co_await cycles(20);
+  }
+}
+
+// After a reset the recreated queue starts from zero, so no doorbell of the
+// old epoch reached it, and a command runs through it
+static Task<bool> fresh_queue(Env& env, int d) {
+  if (!co_await env.enable()) co_return false;
+  if (!co_await env.create_pair(1, 64)) co_return false;
+  for (unsigned f : {QF_DB, QF_ISSUE_HEAD, QF_HEAD}) {
+    uint32_t v = co_await env.apb.read(f_sq(1, f));
+    TB_CHECK(v == 0, "offset %d: recreated SQ 1 field %u reads %u", d, f, v);
+  }
+  auto c = env.make_flush(1);
+  env.submit(1, c);
+  co_return co_await done_within(c, 20000);
+}
+
+// SQ tail doorbell against the CC.EN write that starts a controller reset,
+// and against the controller clear that ends it, with an MB_POP read behind
+// the acknowledge. No doorbell of the old epoch raises an event or survives
+// the clear, and the mailbox is empty after it.
+TB_TEST(collide_doorbell_reset) {
+  if (!co_await bringup(env, 1, 64)) co_return;
+  uint32_t cc = co_await env.bar.read(R_CC);
+
+  // CC.EN cleared next to a doorbell
+  for (int d = -3; d <= 3 && !log().failed; d++) {
+    uint64_t events = env.evt_count[EV_INV_DB];
+    auto x = env.submit(1, env.make_flush(1), false);
+    unsigned tail = env.sq[1].tail;
+    env.bar.pipelined = true;
+    RegOpP off, db;
+    std::function<void()> disable = [&env, &off, cc] { off = env.bar.post(R_CC, cc & ~1u); };
+    std::function<void()> ring = [&env, &db, tail] { db = env.bar.post(0x1008, tail); };
+    co_await at_offset(d, disable, ring);
+    co_await op_done(off);
+    co_await op_done(db);
+    env.bar.pipelined = false;
+    if (!co_await wait_not_ready(env)) co_return;
+    TB_CHECK(!x->done, "offset %d: command completed though the reset began by its doorbell", d);
+    TB_CHECK(env.evt_count[EV_INV_DB] == events, "offset %d: doorbell next to CC.EN clear raised an event", d);
+    co_await until([&env] { return env.be.idle() && env.host.idle(); });
+    env.forget_controller_state(false);
+    if (!co_await fresh_queue(env, d)) {
+      fail("offset %d: queue after the reset did not run", d);
+      co_return;
+    }
+  }
+
+  // Controller clear next to a doorbell and a mailbox pop
+  std::string gaps;
+  for (int d = -3; d <= 8 && !log().failed; d++) {
+    uint64_t events = env.evt_count[EV_INV_DB], quiet = env.evt_count[EV_RESET_QUIET];
+    uint32_t mask = (1u << EV_COUNT) - 1 - (1u << EV_ADMIN);
+    co_await env.apb.write(F_EVT_ENABLE, mask);
+    env.fw_evt_mask = mask;
+    auto waiting = env.new_cmd(0x0a);
+    waiting->dw[10] = 0x07;
+    env.submit(0, waiting);
+    co_await cycles(2000);
+    uint32_t queued = co_await env.apb.read(F_MB_STATUS);
+    TB_CHECK((queued & 0x7ff) == 1, "offset %d: MB_STATUS %x with one admin command waiting", d, queued);
+    auto x = env.submit(1, env.make_flush(1), false);
+    unsigned tail = env.sq[1].tail;
+    env.fw_auto_ack_reset = false;
+    co_await env.bar.write(R_CC, cc & ~1u);
+    co_await until([&env, quiet] { return env.evt_count[EV_RESET_QUIET] > quiet; });
+    uint32_t state = co_await env.apb.read(F_CTL_STATUS);
+    TB_CHECK((state & 0x1f) == 0x19, "offset %d: CTL_STATUS %x at reset quiet", d, state);
+    RegOpP ack, pop, db;
+    std::function<void()> acknowledge = [&env, &ack, &pop] {
+      ack = env.apb.push(true, F_CTL_ACK, 1);
+      pop = env.apb.push(false, F_MB_POP, 0);
+    };
+    std::function<void()> ring = [&env, &db, tail] { db = env.bar.post(0x1008, tail); };
+    co_await at_offset(d, acknowledge, ring);
+    co_await op_done(pop);
+    co_await op_done(db);
+    gaps += " " + std::to_string((long long)db->accepted - (long long)ack->finished);
+    env.fw_auto_ack_reset = true;
+    TB_CHECK(!(pop->rdata >> 31) || (pop->rdata & 0x3ff) < 16, "offset %d: MB_POP %08x names a tag beyond the admin set",
+             d, pop->rdata);
+    if (!co_await wait_not_ready(env)) co_return;
+    uint32_t left = co_await env.apb.read(F_MB_STATUS);
+    TB_CHECK((left & 0x7ff) == 0, "offset %d: MB_STATUS %x after the clear", d, left);
+    co_await cycles(200);
+    TB_CHECK(env.evt_count[EV_INV_DB] == events, "offset %d: doorbell next to the clear raised an event", d);
+    TB_CHECK(!x->done, "offset %d: command rung during the reset completed", d);
+    co_await until([&env] { return env.be.idle() && env.host.idle(); });
+    env.forget_controller_state(false);
+    env.fw_evt_mask = (1u << EV_COUNT) - 1;
+    co_await env.apb.write(F_EVT_ENABLE, env.fw_evt_mask);
+    if (!co_await fresh_queue(env, d)) {
+      fail("offset %d: queue after the clear did not run", d);
+      co_return;
+    }
+  }
+  std::printf("FIGURE collide_doorbell_clear doorbell minus acknowledge cycles:%s\n", gaps.c_str());
+  co_await env.drain();
+}
+
+// Firmware deletes a queue through its CFG word in the cycles around a
+// doorbell to it that changes nothing. The doorbell is valid when taken
+// first and invalid with reason 0 when taken after the delete.
+TB_TEST(collide_delete_doorbell) {
+  if (!co_await bringup(env, 1, 16)) co_return;
+  env.host.lat_min = 20;
+  env.host.lat_max = 60;
+
+  for (int kind = 0; kind < 2 && !log().failed; kind++) {
+    bool cq = kind == 1;
+    Sweep seen;
+    for (int d = -8; d <= 8 && !log().failed; d++) {
+      auto c = env.make_flush(1);
+      env.submit(1, c);
+      co_await env.wait_done(c);
+      co_await until([&env] { return env.cq[1].reaped == env.cq[1].posted; });
+      co_await cycles(100);
+      if (cq) {
+        uint32_t cfg = co_await env.apb.read(f_sq(1, QF_CFG));
+        co_await env.apb.write(f_sq(1, QF_CFG), cfg & ~(1u << 16));
+        env.sq[1].exists = env.ref.sq[1].exists = false;
+      }
+      uint32_t addr = cq ? f_cq(1, QF_CFG) : f_sq(1, QF_CFG);
+      uint32_t cfg = co_await env.apb.read(addr);
+      unsigned value = cq ? env.cq[1].head : env.sq[1].tail;
+      uint64_t events = env.evt_count[EV_INV_DB];
+      env.cq[1].reap = false;
+      RegOpP del, db;
+      std::function<void()> remove = [&env, &del, addr, cfg] { del = env.apb.push(true, addr, cfg & ~(1u << 16)); };
+      std::function<void()> ring = [&env, &db, value, cq] { db = env.bar.post(cq ? 0x100c : 0x1008, value); };
+      co_await at_offset(d, remove, ring);
+      co_await op_done(del);
+      co_await op_done(db);
+      TB_CHECK(!del->err, "offset %d: deleting %s 1 answered PSLVERR", d, cq ? "CQ" : "SQ");
+      co_await cycles(300);
+      bool invalid = env.evt_count[EV_INV_DB] > events;
+      if (invalid) {
+        uint32_t want = dberr(value, 1, cq, 0);
+        TB_CHECK(env.dberr_info.back() == want, "offset %d: DBERR_INFO %08x, expected %08x", d, env.dberr_info.back(),
+                 want);
+      }
+      seen.push_back({d, !invalid});
+      uint32_t now_cfg = co_await env.apb.read(addr);
+      TB_CHECK(!(now_cfg & 1u << 16), "offset %d: %s 1 still exists after the delete", d, cq ? "CQ" : "SQ");
+      env.sq[1].exists = env.ref.sq[1].exists = false;
+      if (cq) {
+        env.cq[1].exists = env.ref.cq[1].exists = false;
+        if (!co_await env.create_cq(1, 16, 1)) {
+          fail("offset %d: CQ 1 not recreated", d);
+          break;
+        }
+      }
+      if (!co_await env.create_sq(1, 16, 1)) {
+        fail("offset %d: SQ 1 not recreated", d);
+        break;
+      }
+      env.cq[1].reap = true;
+    }
+    // Late doorbells are the invalid ones, so the sweep reads the other way
+    for (auto& s : seen) s.second = !s.second;
+    check_one_switch(cq ? "collide_cq_delete_doorbell" : "collide_sq_delete_doorbell", seen);
+  }
+  co_await env.drain();
+}
+
+// Two SQs share a CQ and a vector. SQ 1 is deleted in the cycles around the
+// back-end answer of its last command while SQ 2 streams. The last command
+// completes once, OUTSTANDING drains to zero, and SQ 2 loses nothing.
+TB_TEST(collide_shared_cq_delete) {
+  co_await env.fw_init();
+  if (!co_await env.enable()) co_return;
+  co_await env.setup_msix(1);
+  if (!co_await env.create_cq(1, 64, 1)) co_return;
+  if (!co_await env.create_sq(2, 64, 1)) co_return;
+  env.host.lat_min = 20;
+  env.host.lat_max = 100;
+  env.be.lat_min = env.be.lat_max = 60;
+
+  // Tag and answer cycle of the command the test follows
+  struct Watch {
+    Cmd* cmd = nullptr;
+    unsigned descs = 0, tag = ~0u;
+    uint64_t taken = 0, answered = 0;
+  };
+  auto watch = std::make_shared<Watch>();
+  auto desc_prev = env.be.on_desc;
+  env.be.on_desc = [&env, desc_prev, watch](const BeDesc& d) {
+    desc_prev(d);
+    if (watch->cmd && watch->cmd->descs != watch->descs) {
+      watch->descs = watch->cmd->descs;
+      watch->tag = d.tag;
+      watch->taken = env.now;
+    }
+  };
+  auto rsp_prev = env.be.on_rsp;
+  env.be.on_rsp = [&env, rsp_prev, watch](const BeDesc& d, unsigned s) {
+    rsp_prev(d, s);
+    if (d.tag == watch->tag && !watch->answered) watch->answered = env.now;
+  };
+
+  Traffic t;
+  t.queues = {2};
+  t.depth = 8;
+  t.count = 100000;
+  t.max_blocks = 8;
+  auto tr = start_traffic(env, t);
+  std::vector<long long> gaps;
+  for (int d = -6; d <= 6 && !log().failed; d++) {
+    if (!co_await env.create_sq(1, 64, 1)) {
+      fail("offset %d: SQ 1 not created", d);
+      break;
+    }
+    uint32_t cfg = co_await env.apb.read(f_sq(1, QF_CFG));
+    auto x = env.make_rw(false, 1, (1ull << 23) + 64 * (d + 6), 7);
+    *watch = Watch{};
+    watch->cmd = x.get();
+    env.submit(1, x);
+    co_await until([w = watch.get()] { return w->taken != 0; });
+    // Lead chosen so that the delete ends next to the answer when no other
+    // answer is due at the same time
+    uint64_t due = watch->taken + 53 + d;
+    co_await until([&env, due] { return env.now >= due; });
+    auto del = env.apb.push(true, f_sq(1, QF_CFG), cfg & ~(1u << 16));
+    co_await op_done(del);
+    TB_CHECK(!del->err, "offset %d: delete of SQ 1 answered PSLVERR", d);
+    uint64_t t0 = env.now;
+    for (;;) {
+      uint32_t left = co_await env.apb.read(f_sq(1, QF_OUTSTANDING));
+      if (!left) break;
+      if (env.now - t0 > 20000) {
+        fail("offset %d: SQ 1 OUTSTANDING stays %u after its delete", d, left);
+        co_return;
+      }
+      co_await cycles(16);
+    }
+    if (!co_await done_within(x, 2000)) {
+      fail("offset %d: last command of the deleted SQ not completed after OUTSTANDING read 0", d);
+      break;
+    }
+    gaps.push_back((long long)del->finished - (long long)watch->answered);
+    uint64_t events = env.evt_count[EV_INV_DB];
+    env.sq[1].exists = env.ref.sq[1].exists = false;
+    co_await env.bar.write(0x1008, 1);
+    co_await cycles(300);
+    TB_CHECK(env.evt_count[EV_INV_DB] == events + 1 && env.dberr_info.back() == dberr(1, 1, false, 0),
+             "offset %d: doorbell of the deleted SQ not reported as reason 0", d);
+  }
+  std::string line;
+  for (auto g : gaps) line += " " + std::to_string(g);
+  std::printf("FIGURE collide_shared_cq_delete delete minus answer cycles:%s\n", line.c_str());
+  tr->stop = true;
+  co_await until([tr = tr.get()] { return tr->inflight == 0; });
+  co_await cycles(500);
+  uint32_t inflight = co_await env.apb.read(f_cq(1, QF_OUTSTANDING));
+  uint32_t outstanding = co_await env.apb.read(f_sq(2, QF_OUTSTANDING));
+  TB_CHECK(inflight == 0 && outstanding == 0, "CQ 1 INFLIGHT %u and SQ 2 OUTSTANDING %u at rest", inflight,
+           outstanding);
+  env.be.on_desc = desc_prev;
+  env.be.on_rsp = rsp_prev;
+  co_await env.drain();
+}
+
+// A register seen from both buses, read on one while the other writes it:
+// CC_VIEW on APB against a CC write on BAR0, and the SQ tail shadow on APB
+// against the tail doorbell
+TB_TEST(collide_shared_register) {
+  co_await env.fw_init();
+  Sweep seen;
+  uint32_t cc = 0;
+  for (int d = -4; d <= 4 && !log().failed; d++) {
+    uint32_t next = ((d & 1) ? 7u : 6u) << 16 | 4u << 20;
+    RegOpP w, r;
+    std::function<void()> write = [&env, &w, next] { w = env.bar.post(R_CC, next); };
+    std::function<void()> read = [&env, &r] { r = env.apb.push(false, F_CC_VIEW, 0); };
+    co_await at_offset(d, write, read);
+    co_await op_done(w);
+    co_await op_done(r);
+    TB_CHECK(r->rdata == cc || r->rdata == next, "offset %d: CC_VIEW %08x, CC was %08x and became %08x", d, r->rdata,
+             cc, next);
+    seen.push_back({d, r->rdata == next});
+    cc = next;
+    uint32_t settled = co_await env.apb.read(F_CC_VIEW);
+    TB_CHECK(settled == cc, "CC_VIEW %08x after CC %08x", settled, cc);
+  }
+  check_one_switch("collide_cc_view", seen);
+
+  if (!co_await env.enable()) co_return;
+  co_await env.setup_msix(1);
+  if (!co_await env.create_pair(1, 64)) co_return;
+  seen.clear();
+  for (int d = -6; d <= 6 && !log().failed; d++) {
+    unsigned old_tail = env.sq[1].tail;
+    auto x = env.submit(1, env.make_flush(1), false);
+    unsigned tail = env.sq[1].tail;
+    RegOpP w, r;
+    std::function<void()> ring = [&env, &w, tail] { w = env.bar.post(0x1008, tail); };
+    std::function<void()> read = [&env, &r] { r = env.apb.push(false, f_sq(1, QF_DB), 0); };
+    co_await at_offset(d, ring, read);
+    co_await op_done(w);
+    co_await op_done(r);
+    TB_CHECK(r->rdata == old_tail || r->rdata == tail, "offset %d: SQ 1 tail shadow %u, doorbell moved %u to %u", d,
+             r->rdata, old_tail, tail);
+    seen.push_back({d, r->rdata == tail});
+    co_await env.wait_done(x);
+  }
+  check_one_switch("collide_tail_shadow", seen);
+  co_await env.drain();
+}
+
+// An invalid-doorbell event meeting the EVT_STATUS write that clears its
+// bit. fw_irq_o shows the bit, and its fall after a plain clear gives the
+// distance from a register edge to the pin. An event set on the clear's edge
+// or later must stay set, and one set before it is cleared.
+TB_TEST(collide_event_clear) {
+  if (!co_await bringup(env, 1, 16)) co_return;
+  struct Pin {
+    bool last = false;
+    uint64_t rise = 0, fall = 0;
+  };
+  auto pin = std::make_shared<Pin>();
+  env.each_cycle = [&env, pin] {
+    bool v = env.top->fw_irq_o;
+    if (v && !pin->last) pin->rise = env.now;
+    if (!v && pin->last) pin->fall = env.now;
+    pin->last = v;
+  };
+  env.fw_evt_mask = 0;
+  co_await env.apb.write(F_EVT_ENABLE, 1);
+  co_await env.apb.write(F_EVT_STATUS, ~0u);
+  co_await cycles(20);
+
+  // Calibration: doorbell to pin, and clear to pin
+  uint64_t pushed = env.now;
+  auto db = env.bar.post(0x1000 + 8 * 100, 0);
+  co_await until([pin = pin.get(), pushed] { return pin->rise > pushed; });
+  uint64_t to_event = pin->rise - pushed;
+  co_await cycles(50);
+  uint64_t clear_pushed = env.now;
+  auto clear = env.apb.push(true, F_EVT_STATUS, 1);
+  co_await op_done(clear);
+  co_await until([pin = pin.get(), clear_pushed] { return pin->fall > clear_pushed; });
+  uint64_t pin_lag = pin->fall - clear->finished, clear_time = clear->finished - clear_pushed;
+  note("invalid doorbell to fw_irq_o %llu cycles, clear to pin %llu, clear push to answer %llu",
+       (unsigned long long)to_event, (unsigned long long)pin_lag, (unsigned long long)clear_time);
+
+  std::map<long long, unsigned> covered;
+  for (int target = -4; target <= 4 && !log().failed; target++) {
+    co_await cycles(50);
+    // The clear must land target cycles after the event's edge
+    long long lead = (long long)to_event - (long long)pin_lag - (long long)clear_time - target;
+    RegOpP ring, w1c;
+    uint64_t start = env.now;
+    std::function<void()> doorbell = [&env, &ring] { ring = env.bar.post(0x1000 + 8 * 100, 0); };
+    std::function<void()> write = [&env, &w1c] { w1c = env.apb.push(true, F_EVT_STATUS, 1); };
+    co_await at_offset((int)lead, doorbell, write);
+    co_await op_done(ring);
+    co_await op_done(w1c);
+    co_await until([pin = pin.get(), start, &env] { return pin->rise > start || env.now > start + 500; });
+    TB_CHECK(pin->rise > start, "target %d: invalid doorbell never raised fw_irq_o", target);
+    if (log().failed) break;
+    long long event_edge = (long long)pin->rise - (long long)pin_lag;
+    long long delta = event_edge - (long long)w1c->finished;
+    co_await cycles(20);
+    uint32_t status = co_await env.apb.read(F_EVT_STATUS);
+    bool set = status & 1;
+    covered[delta]++;
+    TB_CHECK(set == (delta >= 0), "event %lld cycles after the clearing write's edge: EVT_STATUS bit 0 is %u", delta,
+             set);
+    co_await env.apb.write(F_EVT_STATUS, 1);
+    co_await until([pin = pin.get()] { return !pin->last; });
+  }
+  std::string line;
+  for (auto& [delta, n] : covered) line += " " + std::to_string(delta);
+  std::printf("FIGURE collide_event_clear event minus clear edges:%s\n", line.c_str());
+  TB_CHECK(covered.count(0) && covered.count(-1) && covered.count(1), "sweep missed the cycles next to the clear");
+  env.each_cycle = nullptr;
+  env.fw_evt_mask = (1u << EV_COUNT) - 1;
+  co_await env.apb.write(F_EVT_ENABLE, env.fw_evt_mask);
+  co_await env.drain();
+}
+
+// A second SQ tail doorbell 1 to 10 cycles behind the first, landing while
+// the first one's fetch is reserved. Each entry is read exactly once.
+TB_TEST(collide_doorbell_fetch) {
+  if (!co_await bringup(env, 1, 64)) co_return;
+  env.host.lat_min = 20;
+  env.host.lat_max = 60;
+  auto entries = std::make_shared<uint64_t>(0);
+  env.on_sqe_read = [entries](unsigned q, unsigned n, uint64_t) {
+    if (q == 1) *entries += n;
+  };
+  env.bar.pipelined = true;
+  for (int d = 1; d <= 10 && !log().failed; d++) {
+    uint64_t before = *entries;
+    auto a = env.submit(1, env.make_flush(1), false);
+    unsigned first = env.sq[1].tail;
+    auto b = env.submit(1, env.make_flush(1), false);
+    unsigned second = env.sq[1].tail;
+    env.bar.post(0x1008, first);
+    co_await cycles(d);
+    env.bar.post(0x1008, second);
+    co_await env.wait_done(a);
+    co_await env.wait_done(b);
+    co_await cycles(100);
+    TB_CHECK(*entries - before == 2, "offset %d: %llu SQ entries read for two commands", d,
+             (unsigned long long)(*entries - before));
+  }
+  env.bar.pipelined = false;
+  env.on_sqe_read = nullptr;
+  co_await env.drain();
+}
+
+// Completions parked on a full CQ of four entries are written in park order.
+// A fresh completion answered in the cycles around the head doorbell that
+// starts the drain is parked behind them, even when the doorbell freed room
+// for it, and a doorbell that frees one slot lets only the oldest out. All
+// three are fetched before the CQ fills, because an SQ whose CQ has parked
+// completions is not fetched from. They are Flushes of NSIDs 1 to 3, so the
+// back end can hold each answer on its own.
+TB_TEST(collide_park_order) {
+  if (!co_await small_cq_pair(env)) co_return;
+  auto cqe_aw = record_cqe_times(env);
+  auto held = std::make_shared<std::set<unsigned>>();
+  env.be.hold_if = [held](const BeDesc& d) { return d.op == BE_FLUSH && held->count(d.ns) > 0; };
+
+  for (int release_all = 1; release_all >= 0 && !log().failed; release_all--) {
+    for (int d = -6; d <= 6 && !log().failed; d++) {
+      std::vector<CmdP> fill;
+      for (int i = 0; i < 3; i++) fill.push_back(env.submit(1, env.make_flush(1)));
+      for (auto& c : fill) co_await env.wait_done(c);
+      *held = {1, 2};
+      uint64_t descs = env.be.descs;
+      auto first = env.submit(1, env.make_flush(1));
+      auto second = env.submit(1, env.make_flush(2));
+      auto fresh = env.submit(1, env.make_flush(3));
+      co_await until([&env, descs] { return env.be.descs >= descs + 3; });
+      co_await cycles(400);
+      held->erase(1);
+      co_await cycles(400);
+      TB_CHECK(!first->done && !second->done, "offset %d: completion written into a full CQ", d);
+      uint32_t phase = co_await env.apb.read(f_cq(1, QF_HEAD));
+      TB_CHECK(phase & 2, "offset %d: waiting bit clear with two completions parked", d);
+
+      HostCq& h = env.cq[1];
+      unsigned oldest = h.head;
+      unsigned head = host_reap(env, 1);
+      if (!release_all) head = (oldest + 1) % h.size;
+      RegOpP db;
+      std::function<void()> release = [held] { held->clear(); };
+      std::function<void()> ring = [&env, &db, head] { db = env.bar.post(0x1004 + 8, head); };
+      co_await at_offset(d, release, ring);
+      co_await op_done(db);
+      if (!release_all) {
+        co_await env.wait_done(first);
+        co_await cycles(400);
+        TB_CHECK(!second->done && !fresh->done, "offset %d: one freed slot let more than the oldest out", d);
+        head = host_reap(env, 1);
+        co_await env.bar.write(0x1004 + 8, head);
+      }
+      std::vector<CmdP> parked = {first, second, fresh};
+      for (auto& c : parked) co_await done_within(c, 5000);
+      if (!first->done || !second->done || !fresh->done) {
+        std::vector<uint32_t> words = co_await queue_words(env, 1);
+        fail("offset %d, %s released: CQEs written first %d second %d fresh %d; CQ head %u tail %u phase %x", d,
+             release_all ? "all" : "one slot", first->done, second->done, fresh->done, words[3], words[4], words[5]);
+        break;
+      }
+      uint64_t a = (*cqe_aw)[first.get()], b = (*cqe_aw)[second.get()], f = (*cqe_aw)[fresh.get()];
+      TB_CHECK(a < b && b < f, "offset %d: CQEs issued @%llu, @%llu and fresh @%llu, expected in park order", d,
+               (unsigned long long)a, (unsigned long long)b, (unsigned long long)f);
+      head = host_reap(env, 1);
+      co_await env.bar.write(0x1004 + 8, head);
+    }
+  }
+  env.be.hold_if = nullptr;
+  env.on_cqe_seen = nullptr;
+  co_await env.drain();
+}
+
+// CC.EN cleared 1 to 40 cycles after it was set, while the admin queues
+// load. The load finishes, a controller reset follows and ends with
+// CSTS.RDY 0, and the next enable brings the controller up as usual.
+TB_TEST(collide_enable_clear) {
+  co_await env.fw_init();
+  for (unsigned gap : {1u, 2u, 3u, 4u, 5u, 6u, 8u, 12u, 20u, 40u}) {
+    if (log().failed) break;
+    uint64_t quiet = env.evt_count[EV_RESET_QUIET];
+    co_await env.bar.write(R_AQA, 31 | 31 << 16);
+    co_await env.bar.write(R_ASQ, (uint32_t)SQ_REGION);
+    co_await env.bar.write(R_ASQ + 4, (uint32_t)(SQ_REGION >> 32));
+    co_await env.bar.write(R_ACQ, (uint32_t)CQ_REGION);
+    co_await env.bar.write(R_ACQ + 4, (uint32_t)(CQ_REGION >> 32));
+    uint32_t cc = 1 | 6u << 16 | 4u << 20;
+    env.bar.pipelined = true;
+    auto on = env.bar.post(R_CC, cc);
+    co_await cycles(gap);
+    auto off = env.bar.post(R_CC, cc & ~1u);
+    co_await op_done(on);
+    co_await op_done(off);
+    env.bar.pipelined = false;
+    uint64_t t0 = env.now;
+    co_await until([&env, quiet, t0] { return env.evt_count[EV_RESET_QUIET] > quiet || env.now - t0 > 20000; });
+    TB_CHECK(env.evt_count[EV_RESET_QUIET] > quiet, "gap %u: no reset followed the load", gap);
+    uint32_t state = 0, csts = 0;
+    for (;;) {
+      state = co_await env.apb.read(F_CTL_STATUS);
+      csts = co_await env.bar.read(R_CSTS);
+      if ((state & 15) == 0 || env.now - t0 > 20000) break;
+      co_await cycles(20);
+    }
+    TB_CHECK((state & 15) == 0 && !(csts & 1), "gap %u: CTL_STATUS %x and CSTS %x after the reset", gap, state, csts);
+    co_await cycles(200);
+    csts = co_await env.bar.read(R_CSTS);
+    TB_CHECK(!(csts & 1), "gap %u: CSTS.RDY %x rose after the reset", gap, csts);
+    env.forget_controller_state(false);
+  }
+  if (!co_await env.enable()) co_return;
+  co_await admin_rounds(env, 4);
+  co_await env.setup_msix(1);
+  if (!co_await env.create_pair(1, 64)) co_return;
+  auto c = env.submit(1, env.make_rw(false, 1, 0, 7));
+  co_await env.wait_done(c);
+  co_await env.drain();
+}
+
+}  // namespace tb

@@ -218,6 +218,7 @@ class Backend {
   bool hold_rsp = false;   // hold every response back, used to load the design
   bool hold_desc = false;  // descriptor ready low while set
   std::function<bool(const BeDesc&)> hold_if;  // answers held back while true
+  bool hold_cancel = false;                    // cancel ready low while set
   std::set<std::pair<unsigned, uint64_t>> media_err;
   std::function<void(const BeDesc&)> on_desc;
   std::function<void(const BeDesc&, unsigned status)> on_rsp;
@@ -296,7 +297,7 @@ class Backend {
   void post_edge(uint64_t now) {
     Vtn_top* t = top;
     ready_desc_ = !chance(bp) && !hold_desc;
-    ready_cancel_ = !chance(bp);
+    ready_cancel_ = !chance(bp) && !hold_cancel;
     t->be_desc_ready_i = ready_desc_;
     t->be_cancel_ready_i = ready_cancel_;
 

@@ -234,6 +234,11 @@ TB_TEST(collide_msix_mask) {
   env.msix_mask_race = true;
   env.strict_msix = false;
   auto cqe_aw = record_cqe_times(env);
+  auto last_msg = std::make_shared<uint64_t>(0);
+  env.on_msix = [last_msg](unsigned v, uint64_t aw) {
+    if (v == 1) *last_msg = aw;
+  };
+  unsigned after_fmask = 0;
 
   for (int function = 0; function < 2 && !log().failed; function++) {
     Sweep seen;
@@ -260,6 +265,7 @@ TB_TEST(collide_msix_mask) {
       if (w && w->finished < cqe)
         TB_CHECK(pending && !sent, "vector mask offset %d: mask answered @%llu before the CQE @%llu was not seen", d,
                  (unsigned long long)w->finished, (unsigned long long)cqe);
+      if (function && sent && *last_msg > raised) after_fmask++;
       seen.push_back({d, !pending});
       if (function) {
         env.top->msix_fmask_i = 0;
@@ -274,6 +280,8 @@ TB_TEST(collide_msix_mask) {
     }
     check_one_switch(function ? "collide_function_mask" : "collide_vector_mask", seen);
   }
+  std::printf("FIGURE collide_function_mask messages issued after msix_fmask_i rose: %u\n", after_fmask);
+  env.on_msix = nullptr;
   env.on_cqe_seen = nullptr;
   env.msix_mask_race = false;
   co_await env.drain();
@@ -415,7 +423,7 @@ TB_TEST(collide_doorbell_reset) {
   }
 
   // Controller clear next to a doorbell and a mailbox pop
-  std::string gaps;
+  std::string gaps, pops;
   for (int d = -3; d <= 8 && !log().failed; d++) {
     uint64_t events = env.evt_count[EV_INV_DB], quiet = env.evt_count[EV_RESET_QUIET];
     uint32_t mask = (1u << EV_COUNT) - 1 - (1u << EV_ADMIN);
@@ -445,8 +453,9 @@ TB_TEST(collide_doorbell_reset) {
     co_await op_done(db);
     gaps += " " + std::to_string((long long)db->accepted - (long long)ack->finished);
     env.fw_auto_ack_reset = true;
-    TB_CHECK(!(pop->rdata >> 31) || (pop->rdata & 0x3ff) < 16, "offset %d: MB_POP %08x names a tag beyond the admin set",
-             d, pop->rdata);
+    TB_CHECK(!(pop->rdata >> 31) || (pop->rdata & 0x3ff) < 16, "offset %d: MB_POP %08x names a non-admin tag", d,
+             pop->rdata);
+    pops += pop->rdata >> 31 ? " tag" : " empty";
     if (!co_await wait_not_ready(env)) co_return;
     uint32_t left = co_await env.apb.read(F_MB_STATUS);
     TB_CHECK((left & 0x7ff) == 0, "offset %d: MB_STATUS %x after the clear", d, left);
@@ -463,6 +472,7 @@ TB_TEST(collide_doorbell_reset) {
     }
   }
   std::printf("FIGURE collide_doorbell_clear doorbell minus acknowledge cycles:%s\n", gaps.c_str());
+  std::printf("FIGURE collide_doorbell_clear MB_POP behind the acknowledge:%s\n", pops.c_str());
   co_await env.drain();
 }
 
@@ -711,36 +721,67 @@ TB_TEST(collide_event_clear) {
   note("invalid doorbell to fw_irq_o %llu cycles, clear to pin %llu, clear push to answer %llu",
        (unsigned long long)to_event, (unsigned long long)pin_lag, (unsigned long long)clear_time);
 
-  std::map<long long, unsigned> covered;
-  for (int target = -4; target <= 4 && !log().failed; target++) {
-    co_await cycles(50);
-    // The clear must land target cycles after the event's edge
-    long long lead = (long long)to_event - (long long)pin_lag - (long long)clear_time - target;
-    RegOpP ring, w1c;
-    uint64_t start = env.now;
-    std::function<void()> doorbell = [&env, &ring] { ring = env.bar.post(0x1000 + 8 * 100, 0); };
-    std::function<void()> write = [&env, &w1c] { w1c = env.apb.push(true, F_EVT_STATUS, 1); };
-    co_await at_offset((int)lead, doorbell, write);
-    co_await op_done(ring);
-    co_await op_done(w1c);
-    co_await until([pin = pin.get(), start, &env] { return pin->rise > start || env.now > start + 500; });
-    TB_CHECK(pin->rise > start, "target %d: invalid doorbell never raised fw_irq_o", target);
-    if (log().failed) break;
-    long long event_edge = (long long)pin->rise - (long long)pin_lag;
-    long long delta = event_edge - (long long)w1c->finished;
-    co_await cycles(20);
-    uint32_t status = co_await env.apb.read(F_EVT_STATUS);
-    bool set = status & 1;
-    covered[delta]++;
-    TB_CHECK(set == (delta >= 0), "event %lld cycles after the clearing write's edge: EVT_STATUS bit 0 is %u", delta,
-             set);
-    co_await env.apb.write(F_EVT_STATUS, 1);
-    co_await until([pin = pin.get()] { return !pin->last; });
+  // In the first pass bit 0 is clear before each round, so the pin shows
+  // the event. In the second an older invalid doorbell has set it already,
+  // and the event's edge is taken from the first pass's latency, which the
+  // first pass checks. DBERR_INFO must then name the newer doorbell exactly
+  // when the clear came first. The pin is masked in the second pass, so the
+  // firmware model does not poll the bus while the bit is set.
+  for (int preset = 0; preset < 2 && !log().failed; preset++) {
+    if (preset) co_await env.apb.write(F_EVT_ENABLE, 0);
+    std::map<long long, unsigned> covered;
+    std::string same_cycle_info;
+    for (int target = -4; target <= 4 && !log().failed; target++) {
+      co_await cycles(50);
+      unsigned value = 10 + target + 4 * preset;
+      if (preset) {
+        co_await env.bar.write(0x1000 + 8 * 101, 1);
+        co_await cycles(to_event + 20);
+      }
+      long long lead = (long long)to_event - (long long)pin_lag - (long long)clear_time - target;
+      RegOpP ring, w1c;
+      uint64_t start = env.now, ring_pushed = 0;
+      std::function<void()> doorbell = [&env, &ring, &ring_pushed, value] {
+        ring = env.bar.post(0x1000 + 8 * 100, value);
+        ring_pushed = env.now;
+      };
+      std::function<void()> write = [&env, &w1c] { w1c = env.apb.push(true, F_EVT_STATUS, 1); };
+      co_await at_offset((int)lead, doorbell, write);
+      co_await op_done(ring);
+      co_await op_done(w1c);
+      long long predicted = (long long)(ring_pushed + to_event) - (long long)pin_lag;
+      if (!preset) {
+        co_await until([pin = pin.get(), start, &env] { return pin->rise > start || env.now > start + 500; });
+        TB_CHECK(pin->rise > start, "target %d: invalid doorbell never raised fw_irq_o", target);
+        if (log().failed) break;
+        long long seen_edge = (long long)pin->rise - (long long)pin_lag;
+        TB_CHECK(seen_edge == predicted, "target %d: event edge @%lld, the calibration gave @%lld", target, seen_edge,
+                 predicted);
+      }
+      long long delta = predicted - (long long)w1c->finished;
+      co_await cycles(20);
+      uint32_t status = co_await env.apb.read(F_EVT_STATUS);
+      uint32_t info = co_await env.apb.read(F_DBERR_INFO);
+      bool set = status & 1;
+      covered[delta]++;
+      TB_CHECK(set == (delta >= 0), "%s event %lld cycles after the clearing write's edge: EVT_STATUS bit 0 is %u",
+               preset ? "second" : "first", delta, set);
+      if (delta > 0 || !preset)
+        TB_CHECK(info == dberr(value, 100, false, 0), "event %lld cycles after the clear: DBERR_INFO %08x", delta,
+                 info);
+      if (delta == 0 && preset) same_cycle_info = info == dberr(value, 100, false, 0) ? "newer" : "older";
+      co_await env.apb.write(F_EVT_STATUS, 1);
+      co_await until([pin = pin.get()] { return !pin->last; });
+    }
+    if (preset) co_await env.apb.write(F_EVT_ENABLE, 1);
+    std::string line;
+    for (auto& [delta, n] : covered) line += " " + std::to_string(delta);
+    std::printf("FIGURE collide_event_clear %s, event minus clear edges:%s\n", preset ? "bit set" : "bit clear",
+                line.c_str());
+    if (preset) std::printf("FIGURE collide_event_clear same-cycle DBERR_INFO names the %s doorbell\n",
+                            same_cycle_info.c_str());
+    TB_CHECK(covered.count(0) && covered.count(-1) && covered.count(1), "sweep missed the cycles next to the clear");
   }
-  std::string line;
-  for (auto& [delta, n] : covered) line += " " + std::to_string(delta);
-  std::printf("FIGURE collide_event_clear event minus clear edges:%s\n", line.c_str());
-  TB_CHECK(covered.count(0) && covered.count(-1) && covered.count(1), "sweep missed the cycles next to the clear");
   env.each_cycle = nullptr;
   env.fw_evt_mask = (1u << EV_COUNT) - 1;
   co_await env.apb.write(F_EVT_ENABLE, env.fw_evt_mask);
@@ -850,9 +891,10 @@ TB_TEST(collide_park_order) {
 // CSTS.RDY 0, and the next enable brings the controller up as usual.
 TB_TEST(collide_enable_clear) {
   co_await env.fw_init();
+  std::string events;
   for (unsigned gap : {1u, 2u, 3u, 4u, 5u, 6u, 8u, 12u, 20u, 40u}) {
     if (log().failed) break;
-    uint64_t quiet = env.evt_count[EV_RESET_QUIET];
+    uint64_t quiet = env.evt_count[EV_RESET_QUIET], enabled = env.evt_count[EV_ENABLED];
     co_await env.bar.write(R_AQA, 31 | 31 << 16);
     co_await env.bar.write(R_ASQ, (uint32_t)SQ_REGION);
     co_await env.bar.write(R_ASQ + 4, (uint32_t)(SQ_REGION >> 32));
@@ -881,13 +923,115 @@ TB_TEST(collide_enable_clear) {
     csts = co_await env.bar.read(R_CSTS);
     TB_CHECK(!(csts & 1), "gap %u: CSTS.RDY %x rose after the reset", gap, csts);
     env.forget_controller_state(false);
+    events += " " + std::to_string(env.evt_count[EV_ENABLED] - enabled);
   }
+  std::printf("FIGURE collide_enable_clear enabled events by gap:%s\n", events.c_str());
   if (!co_await env.enable()) co_return;
   co_await admin_rounds(env, 4);
   co_await env.setup_msix(1);
   if (!co_await env.create_pair(1, 64)) co_return;
   auto c = env.submit(1, env.make_rw(false, 1, 0, 7));
   co_await env.wait_done(c);
+  co_await env.drain();
+}
+
+// An Abort match and a controller reset both want the cancel port, which the
+// back end holds for 40 cycles. The arm and the CC.EN clear are swept across
+// each other: exactly one cancel-all goes out, at most one cancel-one names
+// the target's tag, the reset completes and leaves the slot idle.
+TB_TEST(collide_cancel_reset) {
+  if (!co_await bringup(env, 1, 64)) co_return;
+  uint32_t cc = co_await env.bar.read(R_CC);
+  struct Cancels {
+    int tag = -1;
+    std::string order;
+    unsigned others = 0;
+  };
+  auto log_cancels = std::make_shared<Cancels>();
+  bool hold_second = false;
+  env.be.on_cancel = [&env, log_cancels, &hold_second](bool all, unsigned tag) {
+    if (all)
+      log_cancels->order += 'A';
+    else if ((int)tag == log_cancels->tag)
+      log_cancels->order += 'O';
+    else
+      log_cancels->others++;
+    if (hold_second) env.be.hold_cancel = true;
+  };
+  auto scoreboard_desc = env.be.on_desc;
+  env.be.on_desc = [scoreboard_desc, log_cancels](const BeDesc& d) {
+    scoreboard_desc(d);
+    log_cancels->tag = d.tag;
+  };
+
+  // In the second pass the back end takes the first cancel and then holds
+  // the port for 3,000 cycles. A cancel-one of the old epoch that waited
+  // that long must not reach the tag of the first command after the reset.
+  std::string orders, pending_at_clear;
+  for (int pass = 0; pass < 2 && !log().failed; pass++) {
+    hold_second = pass == 1;
+    std::vector<int> offsets;
+    for (int d = -6; d <= 6; d++)
+      if (!pass || (d <= 0 && !(d & 1))) offsets.push_back(d);
+    for (int d : offsets) {
+      if (log().failed) break;
+      *log_cancels = Cancels{};
+      env.be.lat_min = env.be.lat_max = 60000;
+      auto x = env.submit(1, env.make_rw(false, 1, 8192 * (d + 6), 4095));
+      uint64_t seen = 0;
+      for (;;) {
+        co_await cycles(2000);
+        if (env.be.descs == seen) break;
+        seen = env.be.descs;
+      }
+      co_await env.apb.write(f_abort_id(0), x->cid | 1u << 16);
+      env.be.hold_cancel = true;
+      RegOpP arm, off;
+      std::function<void()> arm_slot = [&env, &arm] { arm = env.apb.push(true, f_abort_ctrl(0), 1); };
+      std::function<void()> disable = [&env, &off, cc] { off = env.bar.post(R_CC, cc & ~1u); };
+      co_await at_offset(d, arm_slot, disable);
+      co_await op_done(arm);
+      co_await op_done(off);
+      co_await cycles(40);
+      env.be.hold_cancel = false;
+      env.be.lat_min = 20;
+      env.be.lat_max = 300;
+      if (pass) {
+        co_await cycles(3000);
+        bool waiting = env.top->be_cancel_valid_o;
+        uint32_t csts = co_await env.bar.read(R_CSTS);
+        pending_at_clear += waiting ? ((csts & 1) ? " held-ready" : " held-cleared") : " none";
+        hold_second = false;
+        env.be.hold_cancel = false;
+      }
+      if (!co_await wait_not_ready(env)) co_return;
+      TB_CHECK(!x->done, "offset %d: the target completed though the reset began", d);
+      uint32_t slot = co_await env.apb.read(f_abort_ctrl(0));
+      TB_CHECK(slot == 0, "offset %d: Abort slot reads %x after the reset", d, slot);
+      co_await until([&env] { return env.be.idle() && env.host.idle(); });
+      env.forget_controller_state(false);
+      if (!co_await env.enable() || !co_await env.create_pair(1, 64)) {
+        fail("offset %d: no queue after the reset", d);
+        co_return;
+      }
+      auto y = env.submit(1, env.make_rw(false, 1, 8192 * (d + 6) + 4096, 7));
+      if (!co_await done_within(y, 20000)) {
+        fail("offset %d: first command after the reset not completed", d);
+        co_return;
+      }
+      hold_second = pass == 1;
+      const std::string& o = log_cancels->order;
+      TB_CHECK(std::count(o.begin(), o.end(), 'A') == 1 && std::count(o.begin(), o.end(), 'O') <= 1 &&
+                   !log_cancels->others,
+               "offset %d: cancels %s and %u of other tags", d, o.c_str(), log_cancels->others);
+      orders += " " + o;
+    }
+  }
+  std::printf("FIGURE collide_cancel_reset cancels by offset:%s\n", orders.c_str());
+  std::printf("FIGURE collide_cancel_reset second cancel held 3,000 cycles, with CSTS.RDY:%s\n",
+              pending_at_clear.c_str());
+  env.be.on_desc = scoreboard_desc;
+  env.be.on_cancel = nullptr;
   co_await env.drain();
 }
 

@@ -1035,4 +1035,101 @@ TB_TEST(collide_cancel_reset) {
   co_await env.drain();
 }
 
+// flr_req_i raised in the cycles around the acknowledge that ends a
+// controller reset. Seen before the clear, the clear is an FLR clear as well
+// and flr_done_o rises with it. Seen after, a second sequence runs and asks
+// for its own acknowledge. Either way the FLR's effects are in place.
+TB_TEST(collide_flr_clear) {
+  Sweep seen;
+  for (int d = -4; d <= 6 && !log().failed; d++) {
+    if (!co_await bringup(env, 1, 64)) co_return;
+    auto c = env.submit(1, env.make_rw(false, 1, 64 * (d + 4), 7));
+    co_await env.wait_done(c);
+    uint64_t quiet = env.evt_count[EV_RESET_QUIET];
+    env.fw_auto_ack_reset = false;
+    uint32_t cc = co_await env.bar.read(R_CC);
+    co_await env.bar.write(R_CC, cc & ~1u);
+    co_await until([&env, quiet] { return env.evt_count[EV_RESET_QUIET] > quiet; });
+    std::function<void()> acknowledge = [&env] { env.apb.push(true, F_CTL_ACK, 1); };
+    std::function<void()> flr = [&env] { env.top->flr_req_i = 1; };
+    co_await at_offset(d, acknowledge, flr);
+    uint64_t t0 = env.now;
+    co_await until([&env, quiet, t0] {
+      return env.top->flr_done_o || env.evt_count[EV_RESET_QUIET] > quiet + 1 || env.now - t0 > 20000;
+    });
+    bool second = !env.top->flr_done_o && env.evt_count[EV_RESET_QUIET] > quiet + 1;
+    if (second) {
+      uint32_t state = co_await env.apb.read(F_CTL_STATUS);
+      TB_CHECK((state & 0x1f) == 0x19, "offset %d: CTL_STATUS %x at the second reset quiet", d, state);
+      co_await env.apb.write(F_CTL_ACK, 1);
+      co_await until([&env, t0] { return env.top->flr_done_o || env.now - t0 > 20000; });
+    }
+    TB_CHECK(env.top->flr_done_o, "offset %d: flr_done_o never rose", d);
+    seen.push_back({d, second});
+    uint32_t csts = co_await env.bar.read(R_CSTS);
+    uint32_t mask = co_await env.bar.read(0x200c + 16);
+    uint32_t ns = co_await env.apb.read(F_NS + 8);
+    uint32_t state = co_await env.apb.read(F_CTL_STATUS);
+    TB_CHECK(csts == 0 && (mask & 1) && !(ns & 1) && (state & 15) == 11,
+             "offset %d: after the FLR CSTS %x, vector 1 control %x, NSID 1 config %x, CTL_STATUS %x", d, csts, mask,
+             ns, state);
+    env.top->flr_req_i = 0;
+    co_await until([&env] { return !env.top->flr_done_o; });
+    env.fw_auto_ack_reset = true;
+    env.forget_controller_state(true);
+  }
+  check_one_switch("collide_flr_clear", seen);
+  if (!co_await bringup(env, 1, 64)) co_return;
+  auto c = env.submit(1, env.make_rw(false, 1, 0, 7));
+  co_await env.wait_done(c);
+  co_await env.drain();
+}
+
+// A normal shutdown and an SQ tail doorbell up to 24 cycles ahead of it.
+// An entry whose SQE read was issued completes, one that was not is never
+// read, and the shutdown completes either way.
+TB_TEST(collide_shutdown_doorbell) {
+  if (!co_await bringup(env, 1, 64)) co_return;
+  uint32_t cc = co_await env.bar.read(R_CC);
+  Sweep seen;
+  for (int d = -24; d <= 4 && !log().failed; d++) {
+    uint64_t start = env.now;
+    auto x = env.submit(1, env.make_flush(1), false);
+    unsigned tail = env.sq[1].tail;
+    env.bar.pipelined = true;
+    RegOpP shut, db;
+    std::function<void()> shutdown = [&env, &shut, cc] { shut = env.bar.post(R_CC, cc | 1u << 14); };
+    std::function<void()> ring = [&env, &db, tail] { db = env.bar.post(0x1008, tail); };
+    co_await at_offset(d, shutdown, ring);
+    co_await op_done(shut);
+    co_await op_done(db);
+    env.bar.pipelined = false;
+    uint64_t t0 = env.now;
+    for (;;) {
+      uint32_t csts = co_await env.bar.read(R_CSTS);
+      if (((csts >> 2) & 3) == 2) break;
+      if (env.now - t0 > 50000) {
+        fail("offset %d: shutdown never completed", d);
+        co_return;
+      }
+      co_await cycles(20);
+    }
+    bool read = env.sq[1].last_sqe_ar > start;
+    if (read)
+      TB_CHECK(co_await done_within(x, 20000), "offset %d: entry read at the shutdown never completed", d);
+    co_await cycles(2000);
+    TB_CHECK(env.sq[1].last_sqe_ar > start == read && x->done == read,
+             "offset %d: entry read %d and completed %d after the shutdown was complete", d,
+             env.sq[1].last_sqe_ar > start, x->done);
+    seen.push_back({d, !read});
+    if (!co_await env.disable()) co_return;
+    if (!co_await fresh_queue(env, d)) {
+      fail("offset %d: queue after the shutdown did not run", d);
+      co_return;
+    }
+  }
+  check_one_switch("collide_shutdown_doorbell", seen);
+  co_await env.drain();
+}
+
 }  // namespace tb

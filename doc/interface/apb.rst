@@ -55,7 +55,15 @@ EVT_STATUS bits: 0 invalid doorbell, 1 admin command queued in the mailbox,
 response, 6 controller enabled, 7 reset or FLR quiet (waiting for the
 acknowledge), 8 shutdown quiet (waiting for the acknowledge), 9 Abort slot
 closed. Bits 3 and 4 also set CSTS.CFS. An event arriving in the same cycle
-as a write that clears its bit leaves the bit set.
+as a write that clears its bit leaves the bit set. For bit 0 that event
+counts as the first after the clear, so DBERR_INFO names its doorbell even
+when the bit was already set by an older one.
+
+CSTS_VIEW and CC_VIEW read the same registers as BAR0 CSTS and CC, with no
+lag. An APB read samples them in its setup cycle, and a BAR0 read in the
+cycle before its RVALID rises. A CC write is seen from the cycle its B
+response becomes valid, so an APB read of CC_VIEW whose setup phase is in
+that cycle or later returns the new value, and an earlier one the old value.
 
 Sequencer and Abort slots
 ~~~~~~~~~~~~~~~~~~~~~~~~~

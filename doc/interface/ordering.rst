@@ -95,9 +95,16 @@ on that CQ                     each sees the other in the order taken. A post
                                doorbell taken first frees the slot and the
                                post succeeds. Either way the completion is
                                written once. The order is free.
-Two completions for one full   Both are parked in the order their posts
-CQ                             failed. When the host frees slots they are
-                               written in that order.
+Two completions for one full   Both are parked in the order tn_cq took
+CQ                             their completion requests, and when the host
+                               frees slots they are written in that order.
+                               A command that ends with the back-end answer
+                               of its last chunk (Flush, Write Zeroes, Write,
+                               Dataset Management) is taken in the order
+                               ``be_rsp`` took those answers, even in
+                               consecutive cycles. A Read ends when its data
+                               has moved to the host, so against any other
+                               command its order is free.
 A completion for a CQ with     It is parked behind them without a post, even
 parked completions             if the CQ has room, so that a CQ is drained in
                                park order.
@@ -117,6 +124,53 @@ Firmware queue table write     They take effect in the order the queue table
 and traffic on that queue      receives them, as given under Queue tables.
                                Firmware deletes a queue only once the host
                                has stopped using it and OUTSTANDING reads 0.
+SQ delete and entries rung     Entries that a fetch reserved before the
+but not fetched                delete are fetched and complete, and are
+                               counted in OUTSTANDING. The other entries
+                               below the tail are never fetched and never
+                               complete.
+Queue delete and a doorbell    A doorbell taken by the queue table before
+to that queue                  the delete moves the tail or head, and is
+                               then lost with the queue. One taken after it
+                               is invalid with reason 0. A doorbell whose
+                               B response is valid by the setup cycle of the
+                               delete's APB write is always taken first. One
+                               whose AW and W have both been taken only in
+                               or after the cycle of the delete's PREADY is
+                               always taken after. Otherwise the order is
+                               free.
+Doorbell and an APB read of    The shadow is read in the queue table
+the SQ tail or CQ head         pipeline in order with the doorbell. A read
+shadow                         whose setup phase is in or after the cycle
+                               in which the B response of a valid doorbell
+                               becomes valid returns that doorbell's value,
+                               or a later one. An earlier read may return
+                               the value before it, so the order is free.
+Namespace table write and a    Decode reads the command's whole entry in one
+command on that namespace      cycle and checks and splits the command with
+                               it. A write answered with PREADY before the
+                               command's SQ tail doorbell was written is
+                               always seen. For a later write the order is
+                               free, and each word is seen whole, old or
+                               new. Firmware should deactivate a namespace
+                               while it rewrites the size or block size.
+COAL, COAL_TICK or VEC_CD      A write applies to timers already open. An
+write and an open coalescing   open timer ends when it has run for the
+timer                          current COAL.TIME ticks, counted from its
+                               first CQE with past ticks at the length they
+                               had, or at the next CQE on the vector that
+                               fires. That CQE fires when its VEC_CD bit is
+                               set, COAL.TIME is 0 or the count exceeds the
+                               current THR, and the message covers every
+                               CQE the timer held. When COAL.TIME is written
+                               0, every open timer sends its message within
+                               260 cycles of the write, plus any wait for
+                               the host write port. No message is lost.
+PBA read and a pending bit     The read returns each bit as it stood in one
+being set or cleared           cycle between its AR handshake and its
+                               RVALID, so the order is free. A bit is
+                               cleared before the AW of the message that
+                               releases it.
 =============================  ===============================================
 
 Internal rules behind these outcomes

@@ -43,10 +43,17 @@ valid. An FLR begins in the cycle after ``flr_req_i`` rises. From then on:
    the reset began, the cancel-all waits until that descriptor has been
    taken, so it covers every descriptor the back end has seen. No
    descriptor is taken after the cancel-all. A reset sends its own
-   cancel-all even when an abrupt shutdown has sent one.
+   cancel-all even when an abrupt shutdown has sent one. A cancel-one can
+   still follow the cancel-all, either one that was waiting behind it or
+   one for an Abort slot that matches a command during the reset, which
+   includes a slot armed after the reset began. Its tag was covered by the
+   cancel-all, and the back end takes it as usual.
 3. The sequencer waits until every back-end descriptor has been answered,
-   every host read and write has returned and every buffer transaction has
-   returned, and this has held for two consecutive cycles.
+   every cancel on ``be_cancel_o`` has been taken, every host read and
+   write has returned and every buffer transaction has returned, and this
+   has held for two consecutive cycles. A cancel-one is therefore always
+   taken before the clear, and CSTS.RDY stays 1 for as long as the back
+   end holds it.
 4. Firmware event 7 (reset quiet) is set, and CTL_STATUS shows state 9 with
    bit 4 set. The sequencer waits for firmware to write 1 to CTL_ACK bit 0.
    A CTL_ACK write at any other time is ignored.
@@ -58,9 +65,16 @@ valid. An FLR begins in the cycle after ``flr_req_i`` rises. From then on:
    in the same cycle and stays high until ``flr_req_i`` falls.
 
 On an idle controller whose back end takes the cancel at once, steps 1 to 4
-take at most eight cycles, and the rest waits only for firmware. If ``flr_req_i`` rises during a controller
-reset, that reset becomes an FLR. If CC.EN is cleared while the admin
-queues are being loaded, the load finishes first and the reset follows.
+take at most eight cycles, and the rest waits only for firmware. If
+``flr_req_i`` rises during a controller reset, that reset becomes an FLR.
+
+If CC.EN is cleared while the admin queues are being loaded, the load
+finishes first and the reset follows. The outcome depends on how many
+cycles CC.EN read 1, counted from the cycle the B response of the enabling
+write becomes valid to the cycle before that of the clearing write. After
+five cycles or fewer, CSTS.RDY never rises and event 6 is not set. After six
+or more the controller became ready first, so CSTS.RDY rises and event 6 is
+set before the reset begins. Either way CSTS.RDY reads 0 after the clear.
 
 The AXI4-Lite and APB ports keep working through both sequences. A doorbell
 written while CSTS.RDY is still 1 reaches the queue table, but the clear

@@ -260,6 +260,8 @@ class Env {
 
   void cycle() {
     top->eval();
+    bool msix_off = top->msix_fmask_i || !top->msix_en_i;
+    if (msix_off != msix_off_changes_.rbegin()->second) msix_off_changes_[now] = msix_off;
     if (check_reset_ports && in_reset && !top->rst_ni && now > 0) check_reset_outputs();
     if (!in_reset) qc.step(now);
     bool stopped = qc.clock_stopped();
@@ -1196,6 +1198,11 @@ class Env {
     if (a0 >= MSIX_BASE && a0 < MSIX_BASE + 4 * NUM_QUEUES) {
       TB_CHECK(!quiet, "MSI-X write issued after the reset started");
       unsigned v = (a0 - MSIX_BASE) / 4;
+      // A message already on AW when the mask arrives may go. A mask seen
+      // one edge earlier must hold it back.
+      TB_CHECK(w.presented == 0 || !msix_off_at(w.presented - 1),
+               "MSI-X message for vector %u presented on AW @%" PRIu64 " after msix_fmask_i rose or msix_en_i fell",
+               (unsigned)((a0 - MSIX_BASE) / 4), w.presented);
       TB_CHECK(bytes.size() == 4 && (a0 & 3) == 0, "MSI-X write of %zu bytes", bytes.size());
       uint32_t data = host.mem.rd32(a0);
       TB_CHECK(msix_data_ok ? msix_data_ok(v, data) : data == msix_data[v], "MSI-X vector %u data %x, expected %x", v,
@@ -1206,7 +1213,6 @@ class Env {
         return;
       }
       TB_CHECK(!msix_masked[v], "MSI-X message for masked vector %u", v);
-      TB_CHECK(top->msix_en_i && !top->msix_fmask_i, "MSI-X message while MSI-X is disabled or masked");
       TB_CHECK(msix_pending_cqe[v] > 0 || msix_held[v], "MSI-X message for vector %u with no CQE before it", v);
       if (coalescing) {
         msix_pending_cqe[v] = 0;
@@ -1253,6 +1259,10 @@ class Env {
     }
     fail("host write %" PRIx64 " outside every region", a0);
   }
+
+  // Function mask or MSI-X Enable off in a cycle
+  std::map<uint64_t, bool> msix_off_changes_{{0, false}};
+  bool msix_off_at(uint64_t c) const { return std::prev(msix_off_changes_.upper_bound(c))->second; }
 
   void on_cqe(unsigned q, uint64_t a, uint64_t aw_cycle) {
     HostCq& h = cq[q];

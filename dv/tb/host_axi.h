@@ -29,6 +29,7 @@ struct HostWrite {
   std::vector<Beat> data;
   std::vector<uint32_t> strb;
   uint64_t aw_cycle = 0;
+  uint64_t presented = 0;  // cycle AWVALID rose
   uint64_t cycle = 0;
 };
 
@@ -106,6 +107,7 @@ class HostAxi {
     aw_hold_.reset();
     w_hold_.reset();
     ready_ar_ = ready_aw_ = ready_w_ = false;
+    aw_up_ = false;
   }
 
   // Sample the edge about to happen
@@ -168,11 +170,17 @@ class HostAxi {
     }
 
     // AW
+    if (t->m_host_awvalid_o && !aw_up_) {
+      aw_up_ = true;
+      aw_since_ = now;
+    }
     if (t->m_host_awvalid_o && ready_aw_) {
       HostWrite w;
       w.addr = t->m_host_awaddr_o;
       w.len = t->m_host_awlen_o;
       w.aw_cycle = now;
+      w.presented = aw_since_;
+      aw_up_ = false;
       uint64_t start = w.addr & ~31ull;
       uint64_t end = start + 32ull * (w.len + 1) - 1;
       TB_CHECK(w.len <= 7, "host AW len %u above 8 beats", w.len);
@@ -308,6 +316,8 @@ class HostAxi {
   std::deque<HostWrite> awq_;
   std::deque<std::pair<uint64_t, uint8_t>> bq_;
   bool ready_ar_ = false, ready_aw_ = false, ready_w_ = false;
+  bool aw_up_ = false;
+  uint64_t aw_since_ = 0;
   std::deque<std::pair<uint64_t, uint64_t>> ar_log_;
   unsigned late_reads_ = 0;
   bool r_valid_ = false, r_last_ = false, r_user_ = false, r_payload_ = false;

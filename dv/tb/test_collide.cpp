@@ -287,6 +287,83 @@ TB_TEST(collide_msix_mask) {
   co_await env.drain();
 }
 
+using MsgTimes = std::shared_ptr<std::vector<uint64_t>>;
+
+static Task<> flush_done(Env& env) { co_await env.wait_done(env.submit(1, env.make_flush(1))); }
+
+// Vector 1 with a timer of 200 ticks of 1,000 cycles, opened by n CQEs
+static Task<bool> open_timer(Env& env, MsgTimes msgs, unsigned cqes) {
+  co_await env.apb.write(F_VEC_CD, 0);
+  co_await env.apb.write(F_COAL_TICK, 1000);
+  co_await env.apb.write(F_COAL, 7 | 200u << 8);
+  for (unsigned i = 0; i < cqes; i++) co_await flush_done(env);
+  co_await cycles(500);
+  TB_CHECK(msgs->empty(), "message before the timer could end");
+  co_return msgs->empty();
+}
+
+// One message due within limit cycles of from, and none after it
+static Task<> one_message(Env& env, MsgTimes msgs, const char* what, uint64_t from, uint64_t limit) {
+  uint64_t until_cycle = from + limit + 100;
+  co_await until([&env, m = msgs.get(), &until_cycle] { return !m->empty() || env.now > until_cycle; });
+  co_await cycles(1000);
+  TB_CHECK(msgs->size() == 1, "%s: %zu messages", what, msgs->size());
+  if (msgs->size() == 1)
+    TB_CHECK(msgs->front() <= from + limit, "%s: message @%llu, due by @%llu", what, (unsigned long long)msgs->front(),
+             (unsigned long long)(from + limit));
+  msgs->clear();
+}
+
+// COAL, COAL_TICK and VEC_CD rewritten while vector 1 has an open timer.
+// The change applies to the open timer, and every CQE is covered by exactly
+// one message.
+TB_TEST(collide_coal_settings) {
+  if (!co_await bringup(env, 1, 64)) co_return;
+  fast_peers(env);
+  env.coalescing = true;
+  auto msgs = std::make_shared<std::vector<uint64_t>>();
+  env.on_msix = [msgs](unsigned v, uint64_t aw) {
+    if (v == 1) msgs->push_back(aw);
+  };
+
+  // TIME written 0 closes the open timer within 260 cycles
+  if (!co_await open_timer(env, msgs, 2)) co_return;
+  uint64_t pushed = env.now;
+  co_await env.apb.write(F_COAL, 7);
+  co_await one_message(env, msgs, "TIME written 0", pushed, 262);
+
+  // VEC_CD set: the timer stays open, and the next CQE fires for both
+  if (!co_await open_timer(env, msgs, 1)) co_return;
+  co_await env.apb.write(F_VEC_CD, 1u << 1);
+  co_await cycles(500);
+  TB_CHECK(msgs->empty(), "VEC_CD set: message without a CQE");
+  pushed = env.now;
+  co_await flush_done(env);
+  co_await one_message(env, msgs, "VEC_CD set", pushed, 400);
+
+  // THR lowered below the count: the next CQE fires
+  if (!co_await open_timer(env, msgs, 2)) co_return;
+  co_await env.apb.write(F_COAL, 1 | 200u << 8);
+  co_await cycles(500);
+  TB_CHECK(msgs->empty(), "THR lowered: message without a CQE");
+  pushed = env.now;
+  co_await flush_done(env);
+  co_await one_message(env, msgs, "THR lowered", pushed, 400);
+
+  // COAL_TICK shortened: the remaining ticks run at the new length
+  if (!co_await open_timer(env, msgs, 1)) co_return;
+  co_await env.apb.write(F_COAL, 7 | 4u << 8);
+  pushed = env.now;
+  co_await env.apb.write(F_COAL_TICK, 100);
+  co_await one_message(env, msgs, "COAL_TICK shortened", pushed, 4 * 100 + 130 + 16);
+
+  co_await env.apb.write(F_COAL, 0);
+  co_await env.apb.write(F_COAL_TICK, 48000);
+  co_await env.apb.write(F_VEC_CD, 0xffffffffu);
+  env.on_msix = nullptr;
+  co_await env.drain();
+}
+
 // Waits for Abort slot 0 to close, then releases it
 static Task<uint32_t> close_abort_slot(Env& env, int d) {
   uint64_t t0 = env.now;
@@ -483,7 +560,22 @@ TB_TEST(collide_delete_doorbell) {
   if (!co_await bringup(env, 1, 16)) co_return;
   env.host.lat_min = 20;
   env.host.lat_max = 60;
+  // Setup cycle of the delete and the doorbell's BVALID rise
+  struct Edges {
+    uint32_t addr = 0;
+    uint64_t setup = 0, b_rise = 0;
+    bool b_last = false;
+  };
+  auto edges = std::make_shared<Edges>();
+  env.each_cycle = [&env, edges] {
+    if (env.top->apb_psel_i && !env.top->apb_penable_i && env.top->apb_pwrite_i && env.top->apb_paddr_i == edges->addr)
+      edges->setup = env.now;
+    bool b = env.top->s_axil_bvalid_o;
+    if (b && !edges->b_last) edges->b_rise = env.now;
+    edges->b_last = b;
+  };
 
+  unsigned bound_first = 0, bound_after = 0;
   for (int kind = 0; kind < 2 && !log().failed; kind++) {
     bool cq = kind == 1;
     Sweep seen;
@@ -500,6 +592,7 @@ TB_TEST(collide_delete_doorbell) {
       }
       uint32_t addr = cq ? f_cq(1, QF_CFG) : f_sq(1, QF_CFG);
       uint32_t cfg = co_await env.apb.read(addr);
+      edges->addr = addr;
       unsigned value = cq ? env.cq[1].head : env.sq[1].tail;
       uint64_t events = env.evt_count[EV_INV_DB];
       env.cq[1].reap = false;
@@ -512,6 +605,14 @@ TB_TEST(collide_delete_doorbell) {
       TB_CHECK(!del->err, "offset %d: deleting %s 1 answered PSLVERR", d, cq ? "CQ" : "SQ");
       co_await cycles(300);
       bool invalid = env.evt_count[EV_INV_DB] > events;
+      if (edges->b_rise <= edges->setup) bound_first++;
+      if (db->accepted >= del->finished) bound_after++;
+      if (edges->b_rise <= edges->setup)
+        TB_CHECK(!invalid, "offset %d: doorbell B @%llu by the delete's setup @%llu, yet taken after the delete", d,
+                 (unsigned long long)edges->b_rise, (unsigned long long)edges->setup);
+      if (db->accepted >= del->finished)
+        TB_CHECK(invalid, "offset %d: doorbell accepted @%llu after the delete's PREADY @%llu, yet valid", d,
+                 (unsigned long long)db->accepted, (unsigned long long)del->finished);
       if (invalid) {
         uint32_t want = dberr(value, 1, cq, 0);
         TB_CHECK(env.dberr_info.back() == want, "offset %d: DBERR_INFO %08x, expected %08x", d, env.dberr_info.back(),
@@ -538,6 +639,9 @@ TB_TEST(collide_delete_doorbell) {
     for (auto& s : seen) s.second = !s.second;
     check_one_switch(cq ? "collide_cq_delete_doorbell" : "collide_sq_delete_doorbell", seen);
   }
+  std::printf("FIGURE collide_delete_doorbell rounds bound to go first %u, bound to go after %u\n", bound_first,
+              bound_after);
+  env.each_cycle = nullptr;
   co_await env.drain();
 }
 
@@ -645,6 +749,20 @@ TB_TEST(collide_shared_register) {
   co_await env.fw_init();
   Sweep seen;
   uint32_t cc = 0;
+  // Last APB setup cycle and last BVALID rise
+  struct Edges {
+    uint32_t addr = F_CC_VIEW;
+    uint64_t setup = 0, b_rise = 0;
+    bool b_last = false;
+  };
+  auto edges = std::make_shared<Edges>();
+  env.each_cycle = [&env, edges] {
+    if (env.top->apb_psel_i && !env.top->apb_penable_i && env.top->apb_paddr_i == edges->addr)
+      edges->setup = env.now;
+    bool b = env.top->s_axil_bvalid_o;
+    if (b && !edges->b_last) edges->b_rise = env.now;
+    edges->b_last = b;
+  };
   for (int d = -4; d <= 4 && !log().failed; d++) {
     uint32_t next = ((d & 1) ? 7u : 6u) << 16 | 4u << 20;
     RegOpP w, r;
@@ -653,8 +771,9 @@ TB_TEST(collide_shared_register) {
     co_await at_offset(d, write, read);
     co_await op_done(w);
     co_await op_done(r);
-    TB_CHECK(r->rdata == cc || r->rdata == next, "offset %d: CC_VIEW %08x, CC was %08x and became %08x", d, r->rdata,
-             cc, next);
+    uint32_t want = edges->setup >= edges->b_rise ? next : cc;
+    TB_CHECK(r->rdata == want, "offset %d: CC_VIEW %08x with setup @%llu and B @%llu, expected %08x", d, r->rdata,
+             (unsigned long long)edges->setup, (unsigned long long)edges->b_rise, want);
     seen.push_back({d, r->rdata == next});
     cc = next;
     uint32_t settled = co_await env.apb.read(F_CC_VIEW);
@@ -666,6 +785,8 @@ TB_TEST(collide_shared_register) {
   co_await env.setup_msix(1);
   if (!co_await env.create_pair(1, 64)) co_return;
   seen.clear();
+  edges->addr = f_sq(1, QF_DB);
+  unsigned bound_new = 0;
   for (int d = -6; d <= 6 && !log().failed; d++) {
     unsigned old_tail = env.sq[1].tail;
     auto x = env.submit(1, env.make_flush(1), false);
@@ -678,10 +799,16 @@ TB_TEST(collide_shared_register) {
     co_await op_done(r);
     TB_CHECK(r->rdata == old_tail || r->rdata == tail, "offset %d: SQ 1 tail shadow %u, doorbell moved %u to %u", d,
              r->rdata, old_tail, tail);
+    if (edges->setup >= edges->b_rise) bound_new++;
+    if (edges->setup >= edges->b_rise)
+      TB_CHECK(r->rdata == tail, "offset %d: tail shadow %u read with setup @%llu after the doorbell's B @%llu", d,
+               r->rdata, (unsigned long long)edges->setup, (unsigned long long)edges->b_rise);
     seen.push_back({d, r->rdata == tail});
     co_await env.wait_done(x);
   }
   check_one_switch("collide_tail_shadow", seen);
+  std::printf("FIGURE collide_tail_shadow reads bound to see the doorbell: %u\n", bound_new);
+  env.each_cycle = nullptr;
   co_await env.drain();
 }
 
@@ -766,9 +893,10 @@ TB_TEST(collide_event_clear) {
       covered[delta]++;
       TB_CHECK(set == (delta >= 0), "%s event %lld cycles after the clearing write's edge: EVT_STATUS bit 0 is %u",
                preset ? "second" : "first", delta, set);
-      if (delta > 0 || !preset)
-        TB_CHECK(info == dberr(value, 100, false, 0), "event %lld cycles after the clear: DBERR_INFO %08x", delta,
-                 info);
+      // The event on the clear's edge counts as after the clear
+      uint32_t want = (delta >= 0 || !preset) ? dberr(value, 100, false, 0) : dberr(1, 101, false, 0);
+      TB_CHECK(info == want, "%s event %lld cycles after the clear: DBERR_INFO %08x, expected %08x",
+               preset ? "second" : "first", delta, info, want);
       if (delta == 0 && preset) same_cycle_info = info == dberr(value, 100, false, 0) ? "newer" : "older";
       co_await env.apb.write(F_EVT_STATUS, 1);
       co_await until([pin = pin.get()] { return !pin->last; });
@@ -819,7 +947,9 @@ TB_TEST(collide_doorbell_fetch) {
   co_await env.drain();
 }
 
-// Completions parked on a full CQ of four entries are written in park order.
+// Completions parked on a full CQ of four entries are written in park order,
+// which is the order of their back-end answers, also when those are taken in
+// consecutive cycles.
 // A fresh completion answered in the cycles around the head doorbell that
 // starts the drain is parked behind them, even when the doorbell freed room
 // for it, and a doorbell that frees one slot lets only the oldest out. All
@@ -831,22 +961,40 @@ TB_TEST(collide_park_order) {
   auto cqe_aw = record_cqe_times(env);
   auto held = std::make_shared<std::set<unsigned>>();
   env.be.hold_if = [held](const BeDesc& d) { return d.op == BE_FLUSH && held->count(d.ns) > 0; };
+  auto answered = std::make_shared<std::map<unsigned, uint64_t>>();
+  auto rsp_prev = env.be.on_rsp;
+  env.be.on_rsp = [&env, rsp_prev, answered](const BeDesc& d, unsigned s) {
+    if (rsp_prev) rsp_prev(d, s);
+    if (d.op == BE_FLUSH) (*answered)[d.ns] = env.now;
+  };
 
+  unsigned swapped = 0;
   for (int release_all = 1; release_all >= 0 && !log().failed; release_all--) {
     for (int d = -6; d <= 6 && !log().failed; d++) {
       std::vector<CmdP> fill;
       for (int i = 0; i < 3; i++) fill.push_back(env.submit(1, env.make_flush(1)));
       for (auto& c : fill) co_await env.wait_done(c);
-      *held = {1, 2};
+      *held = {0, 1, 2};
       uint64_t descs = env.be.descs;
       auto first = env.submit(1, env.make_flush(1));
       auto second = env.submit(1, env.make_flush(2));
       auto fresh = env.submit(1, env.make_flush(3));
       co_await until([&env, descs] { return env.be.descs >= descs + 3; });
       co_await cycles(400);
+      // On odd offsets both answers go together and the back end picks
+      // their order, so they are taken in consecutive cycles
+      held->erase(0);
+      if (d & 1) held->erase(1);
+      co_await cycles(400);
       held->erase(1);
       co_await cycles(400);
       TB_CHECK(!first->done && !second->done, "offset %d: completion written into a full CQ", d);
+      unsigned first_ns = 0, second_ns = 1;
+      if (answered->at(1) < answered->at(0)) {
+        std::swap(first, second);
+        std::swap(first_ns, second_ns);
+        swapped++;
+      }
       uint32_t phase = co_await env.apb.read(f_cq(1, QF_HEAD));
       TB_CHECK(phase & 2, "offset %d: waiting bit clear with two completions parked", d);
 
@@ -875,24 +1023,36 @@ TB_TEST(collide_park_order) {
         break;
       }
       uint64_t a = (*cqe_aw)[first.get()], b = (*cqe_aw)[second.get()], f = (*cqe_aw)[fresh.get()];
-      TB_CHECK(a < b && b < f, "offset %d: CQEs issued @%llu, @%llu and fresh @%llu, expected in park order", d,
+      TB_CHECK(a < b && b < f,
+               "offset %d: answers @%llu and @%llu, CQEs issued @%llu, @%llu and fresh @%llu, expected in answer order",
+               d, (unsigned long long)answered->at(first_ns), (unsigned long long)answered->at(second_ns),
                (unsigned long long)a, (unsigned long long)b, (unsigned long long)f);
       head = host_reap(env, 1);
       co_await env.bar.write(0x1004 + 8, head);
     }
   }
+  std::printf("FIGURE collide_park_order rounds answered second first: %u\n", swapped);
   env.be.hold_if = nullptr;
+  env.be.on_rsp = rsp_prev;
   env.on_cqe_seen = nullptr;
   co_await env.drain();
 }
 
 // CC.EN cleared 1 to 40 cycles after it was set, while the admin queues
 // load. The load finishes, a controller reset follows and ends with
-// CSTS.RDY 0, and the next enable brings the controller up as usual.
+// CSTS.RDY 0, and the next enable brings the controller up as usual. Event
+// 6 is set exactly when CC.EN read 1 for six cycles or more.
 TB_TEST(collide_enable_clear) {
   co_await env.fw_init();
   std::string events;
-  for (unsigned gap : {1u, 2u, 3u, 4u, 5u, 6u, 8u, 12u, 20u, 40u}) {
+  // Cycles in which BVALID rises, so CC.EN is seen to change there
+  auto b_rises = std::make_shared<std::vector<uint64_t>>();
+  env.each_cycle = [&env, b_rises, last = false]() mutable {
+    bool b = env.top->s_axil_bvalid_o;
+    if (b && !last) b_rises->push_back(env.now);
+    last = b;
+  };
+  for (unsigned gap : {1u, 2u, 3u, 4u, 5u, 6u, 7u, 8u, 12u, 20u, 40u}) {
     if (log().failed) break;
     uint64_t quiet = env.evt_count[EV_RESET_QUIET], enabled = env.evt_count[EV_ENABLED];
     co_await env.bar.write(R_AQA, 31 | 31 << 16);
@@ -908,6 +1068,7 @@ TB_TEST(collide_enable_clear) {
     co_await op_done(on);
     co_await op_done(off);
     env.bar.pipelined = false;
+    uint64_t en_cycles = b_rises->back() - (*b_rises)[b_rises->size() - 2];
     uint64_t t0 = env.now;
     co_await until([&env, quiet, t0] { return env.evt_count[EV_RESET_QUIET] > quiet || env.now - t0 > 20000; });
     TB_CHECK(env.evt_count[EV_RESET_QUIET] > quiet, "gap %u: no reset followed the load", gap);
@@ -923,9 +1084,14 @@ TB_TEST(collide_enable_clear) {
     csts = co_await env.bar.read(R_CSTS);
     TB_CHECK(!(csts & 1), "gap %u: CSTS.RDY %x rose after the reset", gap, csts);
     env.forget_controller_state(false);
-    events += " " + std::to_string(env.evt_count[EV_ENABLED] - enabled);
+    uint64_t seen = env.evt_count[EV_ENABLED] - enabled;
+    events += " " + std::to_string(en_cycles) + ":" + std::to_string(seen);
+    // The load ends in the sixth cycle of CC.EN at 1
+    TB_CHECK(seen == (en_cycles >= 6 ? 1u : 0u), "gap %u: CC.EN at 1 for %llu cycles gave %llu enabled events", gap,
+             (unsigned long long)en_cycles, (unsigned long long)seen);
   }
-  std::printf("FIGURE collide_enable_clear enabled events by gap:%s\n", events.c_str());
+  env.each_cycle = nullptr;
+  std::printf("FIGURE collide_enable_clear CC.EN cycles at 1:enabled events:%s\n", events.c_str());
   if (!co_await env.enable()) co_return;
   co_await admin_rounds(env, 4);
   co_await env.setup_msix(1);
@@ -1001,6 +1167,7 @@ TB_TEST(collide_cancel_reset) {
         bool waiting = env.top->be_cancel_valid_o;
         uint32_t csts = co_await env.bar.read(R_CSTS);
         pending_at_clear += waiting ? ((csts & 1) ? " held-ready" : " held-cleared") : " none";
+        TB_CHECK(!waiting || (csts & 1), "offset %d: CSTS.RDY fell with a cancel still on the port", d);
         hold_second = false;
         env.be.hold_cancel = false;
       }

@@ -332,23 +332,23 @@ TB_TEST(collide_coal_settings) {
   co_await env.apb.write(F_COAL, 7);
   co_await one_message(env, msgs, "TIME written 0", pushed, 262);
 
-  // VEC_CD set: the timer stays open, and the next CQE fires for both
-  if (!co_await open_timer(env, msgs, 1)) co_return;
-  co_await env.apb.write(F_VEC_CD, 1u << 1);
-  co_await cycles(500);
-  TB_CHECK(msgs->empty(), "VEC_CD set: message without a CQE");
-  pushed = env.now;
-  co_await flush_done(env);
-  co_await one_message(env, msgs, "VEC_CD set", pushed, 400);
-
-  // THR lowered below the count: the next CQE fires
-  if (!co_await open_timer(env, msgs, 2)) co_return;
-  co_await env.apb.write(F_COAL, 1 | 200u << 8);
-  co_await cycles(500);
-  TB_CHECK(msgs->empty(), "THR lowered: message without a CQE");
-  pushed = env.now;
-  co_await flush_done(env);
-  co_await one_message(env, msgs, "THR lowered", pushed, 400);
+  // VEC_CD set, or THR lowered below the count. The timer stays open and
+  // the next CQE fires for all of them.
+  struct Change {
+    const char* what;
+    unsigned cqes;
+    uint32_t addr, value;
+  };
+  const Change changes[] = {{"VEC_CD set", 1, F_VEC_CD, 1u << 1}, {"THR lowered", 2, F_COAL, 1 | 200u << 8}};
+  for (const Change& c : changes) {
+    if (!co_await open_timer(env, msgs, c.cqes)) co_return;
+    co_await env.apb.write(c.addr, c.value);
+    co_await cycles(500);
+    TB_CHECK(msgs->empty(), "%s: message without a CQE", c.what);
+    pushed = env.now;
+    co_await flush_done(env);
+    co_await one_message(env, msgs, c.what, pushed, 400);
+  }
 
   // COAL_TICK shortened: the remaining ticks run at the new length
   if (!co_await open_timer(env, msgs, 1)) co_return;

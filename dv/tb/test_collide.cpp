@@ -287,6 +287,49 @@ TB_TEST(collide_msix_mask) {
   co_await env.drain();
 }
 
+// NS_CFG of NSID 2 toggled in the cycles around the doorbell of a Flush on
+// it. Decode sees the entry as before or after the write, and always after
+// it when the write was answered before the doorbell was accepted.
+TB_TEST(collide_ns_decode) {
+  if (!co_await bringup(env, 1, 64)) co_return;
+  fast_peers(env);
+  // A fixed SQE read latency puts decode at one distance from the doorbell
+  env.host.lat_min = env.host.lat_max = 40;
+  Sweep seen;
+  unsigned bound = 0;
+  for (int d = -70; d <= 8 && !log().failed; d++) {
+    bool active = env.ns[1].active;
+    uint32_t cfg = (active ? 0u : 1u) | (env.ns[1].blk4k ? 2u : 0u);
+    auto c = env.make_flush(2);
+    c->any_status = true;
+    env.submit(1, c, false);
+    unsigned tail = env.sq[1].tail;
+    RegOpP w, db;
+    std::function<void()> write = [&env, &w, cfg] { w = env.apb.push(true, F_NS + 16 + 8, cfg); };
+    std::function<void()> ring = [&env, &db, tail] { db = env.bar.post(0x1008, tail); };
+    co_await at_offset(d, write, ring);
+    co_await op_done(w);
+    co_await op_done(db);
+    co_await env.wait_done(c);
+    unsigned now_status = active ? 0x0b : 0, old_status = active ? 0 : 0x0b;
+    TB_CHECK(c->status == now_status || c->status == old_status, "offset %d: Flush status %03x", d, c->status);
+    if (w->finished < db->accepted) {
+      bound++;
+      TB_CHECK(c->status == now_status, "offset %d: NS_CFG answered @%llu before the doorbell @%llu, status %03x", d,
+               (unsigned long long)w->finished, (unsigned long long)db->accepted, c->status);
+    }
+    seen.push_back({d, c->status == now_status});
+    env.ns[1].active = !active;
+  }
+  check_one_switch("collide_ns_decode", seen);
+  std::printf("FIGURE collide_ns_decode rounds bound to see the write: %u\n", bound);
+  if (!env.ns[1].active) {
+    env.ns[1].active = true;
+    co_await env.apb.write(F_NS + 16 + 8, env.ns[1].blk4k ? 3u : 1u);
+  }
+  co_await env.drain();
+}
+
 using MsgTimes = std::shared_ptr<std::vector<uint64_t>>;
 
 static Task<> flush_done(Env& env) { co_await env.wait_done(env.submit(1, env.make_flush(1))); }
@@ -642,6 +685,56 @@ TB_TEST(collide_delete_doorbell) {
   std::printf("FIGURE collide_delete_doorbell rounds bound to go first %u, bound to go after %u\n", bound_first,
               bound_after);
   env.each_cycle = nullptr;
+  co_await env.drain();
+}
+
+// Entries rung on an SQ whose CQ of four entries is full wait unfetched.
+// Firmware deletes the SQ, then the host frees the CQ. The commands fetched
+// before the delete complete and OUTSTANDING drains to zero, and the other
+// entries are never read.
+TB_TEST(collide_delete_unfetched) {
+  if (!co_await small_cq_pair(env)) co_return;
+  auto entries = std::make_shared<uint64_t>(0);
+  env.on_sqe_read = [entries](unsigned q, unsigned n, uint64_t) {
+    if (q == 1) *entries += n;
+  };
+  std::vector<CmdP> cmds;
+  for (int i = 0; i < 14; i++) cmds.push_back(env.submit(1, env.make_flush(1)));
+  co_await cycles(3000);
+  uint64_t fetched = *entries;
+  TB_CHECK(fetched < cmds.size(), "all %zu entries fetched into a full CQ", cmds.size());
+
+  uint32_t cfg = co_await env.apb.read(f_sq(1, QF_CFG));
+  co_await env.apb.write(f_sq(1, QF_CFG), cfg & ~(1u << 16));
+  env.sq[1].exists = env.ref.sq[1].exists = false;
+  uint64_t t0 = env.now;
+  for (;;) {
+    size_t done = std::count_if(cmds.begin(), cmds.end(), [](const CmdP& c) { return c->done; });
+    if (done >= fetched || env.now - t0 > 20000) break;
+    co_await env.bar.write(0x1004 + 8, host_reap(env, 1));
+    co_await cycles(200);
+  }
+  co_await cycles(3000);
+  co_await env.bar.write(0x1004 + 8, host_reap(env, 1));
+  co_await cycles(500);
+
+  TB_CHECK(*entries == fetched, "%llu entries read after the delete", (unsigned long long)(*entries - fetched));
+  for (size_t i = 0; i < cmds.size(); i++)
+    TB_CHECK(cmds[i]->done == (i < fetched), "command %zu of %zu, %llu fetched: completed %d", i, cmds.size(),
+             (unsigned long long)fetched, cmds[i]->done);
+  uint32_t outstanding = co_await env.apb.read(f_sq(1, QF_OUTSTANDING));
+  TB_CHECK(outstanding == 0, "OUTSTANDING %u after the fetched commands completed", outstanding);
+  std::printf("FIGURE collide_delete_unfetched entries fetched before the delete: %llu of %zu\n",
+              (unsigned long long)fetched, cmds.size());
+
+  // The unfetched commands are gone with the queue
+  for (auto& c : cmds)
+    if (!c->done) {
+      c->dropped = true;
+      env.ref.drop_io(*c);
+      env.sq[1].out.erase(c->cid);
+    }
+  env.on_sqe_read = nullptr;
   co_await env.drain();
 }
 

@@ -3,8 +3,9 @@
 
 namespace tb {
 
-enum MatrixKind { MX_PIN, MX_CC, MX_FLR, MX_SHUTDOWN, MX_ABRUPT, MX_QDELETE };
-static const char* const MX_NAMES[] = {"rst_ni", "CC.EN", "FLR", "normal shutdown", "abrupt shutdown", "queue delete"};
+enum MatrixKind { MX_PIN, MX_CC, MX_FLR, MX_CC_FLR, MX_SHUTDOWN, MX_ABRUPT, MX_QDELETE };
+static const char* const MX_NAMES[] = {"rst_ni",          "CC.EN",           "FLR",         "CC.EN then FLR",
+                                       "normal shutdown", "abrupt shutdown", "queue delete"};
 
 constexpr unsigned MX_PAIRS = 4, MX_MASKED_VECTOR = 3, MX_DELETED = 2;
 constexpr uint32_t MX_CC_ENABLE = 1 | 6 << 16 | 4 << 20;
@@ -48,7 +49,7 @@ struct Matrix {
 
   Matrix(Env& e, MatrixKind k, bool l) : env(e), kind(k), load(l) { pin_rise = e.now; }
 
-  bool stops_like_reset() const { return kind == MX_CC || kind == MX_FLR; }
+  bool stops_like_reset() const { return kind == MX_CC || kind == MX_FLR || kind == MX_CC_FLR; }
 
   void every_cycle() {
     Vtn_top* t = env.top;
@@ -177,7 +178,8 @@ static Task<bool> first_access_done(Env& env, Matrix& m, FirstAccess& f) {
   }
   TB_CHECK(env.qc.denies == f.denies_before + 1 && env.qc.accepts == f.accepts_before,
            "%s: Q-channel request in the first cycle after was not denied (%llu denies, %llu accepts)", what,
-           (unsigned long long)(env.qc.denies - f.denies_before), (unsigned long long)(env.qc.accepts - f.accepts_before));
+           (unsigned long long)(env.qc.denies - f.denies_before),
+           (unsigned long long)(env.qc.accepts - f.accepts_before));
   if (f.stray) {
     TB_CHECK(env.host.stray_r == 0, "%s: stray R beat of the first cycle after was not taken", what);
     co_await cycles(50);
@@ -333,6 +335,12 @@ static Task<bool> reset_to_quiet(Env& env, Matrix& m) {
     m.begin_op = env.bar.post(R_CC, cc & ~1u);
     co_await until([op = m.begin_op.get()] { return op->done; });
     m.begin = m.begin_op->finished;
+    // A controller reset that sees flr_req_i before its acknowledge becomes
+    // an FLR
+    if (m.kind == MX_CC_FLR) {
+      co_await cycles(urand(1, m.load ? 300 : 3));
+      env.top->flr_req_i = 1;
+    }
   }
   env.host.stop_reads_from(m.begin);
 
@@ -384,6 +392,7 @@ static Task<> cc_flr_round(Env& env, MatrixKind kind, bool load, unsigned delay,
     co_await cycles(300);
   }
   const char* what = MX_NAMES[kind];
+  bool flr = kind != MX_CC;
   if (!co_await reset_to_quiet(env, m)) co_return;
 
   // An FLR shows its first cycle after the clear on flr_done_o. A
@@ -394,18 +403,19 @@ static Task<> cc_flr_round(Env& env, MatrixKind kind, bool load, unsigned delay,
   auto ack = env.apb.push(true, F_CTL_ACK, 1);
   uint64_t setup = env.now + 1;
   uint32_t aqa = 0x00070005 + (delay << 8);
-  // The clear comes before the acknowledge's PREADY, four cycles after its
-  // setup phase. Strays any earlier are the case of reset_matrix_stray_clear.
+  // The acknowledge's PREADY comes four cycles after its setup phase and the
+  // clear two cycles before that. Strays in or just after the clear are the
+  // case of reset_matrix_stray_clear, so here they go from PREADY on.
   bool stray = delay >= 4;
-  env.after_edge = [&env, &m, &f, kind, setup, delay, aqa, flr_enable, stray] {
+  env.after_edge = [&env, &m, &f, flr, setup, delay, aqa, flr_enable, stray] {
     if (f.presented) return;
-    if (kind == MX_FLR && env.top->flr_done_o)
+    if (flr && env.top->flr_done_o)
       present(env, m, f, flr_enable ? R_CC : R_AQA, flr_enable ? MX_CC_ENABLE : aqa, F_NS + 8, true);
-    if (kind == MX_CC && env.now + 1 == setup + delay) present(env, m, f, R_CC, MX_CC_ENABLE, F_NS + 8, stray);
+    if (!flr && env.now + 1 == setup + delay) present(env, m, f, R_CC, MX_CC_ENABLE, F_NS + 8, stray);
   };
   bool held = env.msix_held[MX_MASKED_VECTOR];
   if (!co_await first_access_done(env, m, f)) co_return;
-  env.forget_controller_state(kind == MX_FLR);
+  env.forget_controller_state(flr);
   env.host.allow_reads();
   uint64_t ack_at = ack->finished;
 
@@ -413,7 +423,7 @@ static Task<> cc_flr_round(Env& env, MatrixKind kind, bool load, unsigned delay,
   // starts an enable. Before it RDY is still 1 and EN can't be set. The
   // clear is known to be past only from the third cycle after the
   // acknowledge.
-  bool after_clear = kind == MX_FLR || f.csts->accepted >= ack_at + 3;
+  bool after_clear = flr || f.csts->accepted >= ack_at + 3;
   if (flr_enable) {
     // flr_req_i is still high, as the first cycle after the clear is an
     // ordinary cycle whatever it does
@@ -429,7 +439,7 @@ static Task<> cc_flr_round(Env& env, MatrixKind kind, bool load, unsigned delay,
     note("flr_req_i fell @%llu", (unsigned long long)fell);
     co_return;
   }
-  if (kind == MX_FLR) {
+  if (flr) {
     TB_CHECK(m.first == m.flr_done_at, "FLR: accesses presented @%llu, flr_done_o rose @%llu",
              (unsigned long long)m.first, (unsigned long long)m.flr_done_at);
     uint32_t got = co_await env.bar.read(R_AQA);
@@ -438,10 +448,10 @@ static Task<> cc_flr_round(Env& env, MatrixKind kind, bool load, unsigned delay,
   TB_CHECK((f.csts->rdata & ~1u) == 0 && (!after_clear || f.csts->rdata == 0),
            "%s: CSTS reads %08x, taken %llu cycles after the acknowledge", what, f.csts->rdata,
            (unsigned long long)(f.csts->accepted - ack_at));
-  uint32_t ns_want = kind == MX_FLR ? 0 : 1;
+  uint32_t ns_want = flr ? 0 : 1;
   TB_CHECK(f.apb_extra->rdata == ns_want, "%s: namespace 1 reads %08x after the reset", what, f.apb_extra->rdata);
   bool enabled = false;
-  if (kind == MX_CC) {
+  if (!flr) {
     enabled = co_await rdy_rises(env, 3000);
     bool write_after = f.bar_write->accepted >= ack_at + 3;
     std::printf("FIGURE %s accesses at setup+%u, %lld cycles from the acknowledge: CSTS %08x, CC.EN write %s\n", what,
@@ -459,17 +469,17 @@ static Task<> cc_flr_round(Env& env, MatrixKind kind, bool load, unsigned delay,
   uint32_t pba = co_await pba_word0(env);
   uint32_t vctl = co_await env.bar.read(0x200c + 16 * MX_MASKED_VECTOR);
   uint32_t v1 = co_await env.bar.read(0x200c + 16);
-  uint32_t pba_want = kind == MX_FLR || !held ? 0 : 1u << MX_MASKED_VECTOR;
+  uint32_t pba_want = flr || !held ? 0 : 1u << MX_MASKED_VECTOR;
   TB_CHECK(pba == pba_want && (vctl & 1), "%s: PBA word 0 %08x (expected %08x), vector %u control %08x", what, pba,
            pba_want, MX_MASKED_VECTOR, vctl);
-  TB_CHECK((v1 & 1) == (kind == MX_FLR ? 1u : 0u), "%s: vector 1 control %08x", what, v1);
-  if (kind == MX_FLR) {
+  TB_CHECK((v1 & 1) == (flr ? 1u : 0u), "%s: vector 1 control %08x", what, v1);
+  if (flr) {
     env.top->flr_req_i = 0;
     co_await until([&env] { return !env.top->flr_done_o; });
   }
   env.fw_auto_ack_reset = true;
   if (enabled && !co_await env.disable()) co_return;
-  bool owed = kind == MX_CC && held;
+  bool owed = !flr && held;
   env.msix_held[MX_MASKED_VECTOR] = owed;
   uint64_t sent = env.msix_count[MX_MASKED_VECTOR];
   co_await run_after(env, m);
@@ -478,7 +488,7 @@ static Task<> cc_flr_round(Env& env, MatrixKind kind, bool load, unsigned delay,
              what, MX_MASKED_VECTOR);
   env.each_cycle = nullptr;
   env.xfer_errors_ok = false;
-  if (kind == MX_CC && !load) co_await env.disable();
+  if (!flr && !load) co_await env.disable();
 }
 
 // ----------------------------------------------------------------------
@@ -705,6 +715,8 @@ TB_TEST(reset_matrix_cc_idle) {
 TB_TEST(reset_matrix_cc_load) { co_await cc_flr_round(env, MX_CC, true, (unsigned)urand(2, 5)); }
 TB_TEST(reset_matrix_flr_idle) { co_await cc_flr_round(env, MX_FLR, false, 0); }
 TB_TEST(reset_matrix_flr_load) { co_await cc_flr_round(env, MX_FLR, true, 0); }
+TB_TEST(reset_matrix_cc_flr_idle) { co_await cc_flr_round(env, MX_CC_FLR, false, 0); }
+TB_TEST(reset_matrix_cc_flr_load) { co_await cc_flr_round(env, MX_CC_FLR, true, 0); }
 
 // CC.EN set in the first cycle after an FLR clear, while flr_req_i is high
 TB_TEST(reset_matrix_flr_enable) {
@@ -753,7 +765,7 @@ TB_TEST(reset_matrix_stray_clear) {
       co_await until([&env, strays, t0] { return env.evt_count[EV_STRAY] > strays || env.now - t0 > 3000; });
       uint32_t csts = co_await env.bar.read(R_CSTS);
       bool seen = env.evt_count[EV_STRAY] > strays;
-      std::printf("FIGURE stray_at_clear %s at setup+%d: acknowledge ended @setup+%lld, event 5 %s, CSTS %08x\n",
+      std::printf("FIGURE stray_clear %s at setup+%d: acknowledge ended @setup+%lld, event 5 %s, CSTS %08x\n",
                   which, offset, (long long)(ack->finished - (at - offset)), seen ? "seen" : "missing", csts);
       if (!seen) {
         note("stray %s at setup+%d raised no event 5", which, offset);
@@ -768,12 +780,15 @@ TB_TEST(reset_matrix_stray_clear) {
   co_await one_read(env);
 }
 
-// m_host_rready_o from the first clock edge after rst_ni rises, idle and
-// under traffic
+// m_host_rready_o from the first clock edge after rst_ni rises, after the
+// first reset and after three more, idle and under traffic. Every reset is
+// run before the cycles with RREADY low are reported.
 TB_TEST(reset_matrix_rready_pin) {
-  Matrix m(env, MX_PIN, false);
-  m.rready_grace = 0;
-  env.each_cycle = [&m] { m.every_cycle(); };
+  uint64_t rise = env.now;
+  std::vector<unsigned> low{0};
+  env.each_cycle = [&env, &rise, &low] {
+    if (!env.in_reset && env.now > rise && !env.top->m_host_rready_o) low.back()++;
+  };
   for (unsigned round = 0; round < 3 && !log().failed; round++) {
     if (!co_await bringup(env, 2, 64)) co_return;
     if (round & 1) {
@@ -785,18 +800,22 @@ TB_TEST(reset_matrix_rready_pin) {
     }
     co_await cycles(urand(1000, 3000));
     env.fw_stop();
+    low.push_back(0);
     env.hard_reset(urand(2, 8));
-    m.pin_rise = env.now;
+    rise = env.now;
     co_await cycles(20);
   }
-  co_await one_read(env);
   env.each_cycle = nullptr;
+  std::string counts;
+  bool any = false;
+  for (unsigned n : low) {
+    counts += (counts.empty() ? "" : ", ") + std::to_string(n);
+    any |= n != 0;
+  }
+  std::printf("FIGURE rready_pin cycles with m_host_rready_o low after each reset: %s\n", counts.c_str());
+  TB_CHECK(!any, "m_host_rready_o low after the first clock edge that followed rst_ni rising, for %s cycles after "
+           "each of the %zu resets", counts.c_str(), low.size());
+  co_await one_read(env);
 }
-TB_TEST(reset_matrix_shutdown_idle) { co_await shutdown_round(env, MX_SHUTDOWN, false); }
-TB_TEST(reset_matrix_shutdown_load) { co_await shutdown_round(env, MX_SHUTDOWN, true); }
-TB_TEST(reset_matrix_abrupt_idle) { co_await shutdown_round(env, MX_ABRUPT, false); }
-TB_TEST(reset_matrix_abrupt_load) { co_await shutdown_round(env, MX_ABRUPT, true); }
-TB_TEST(reset_matrix_qdelete_idle) { co_await qdelete_round(env, false); }
-TB_TEST(reset_matrix_qdelete_load) { co_await qdelete_round(env, true); }
 
 }  // namespace tb

@@ -717,6 +717,12 @@ TB_TEST(reset_matrix_flr_idle) { co_await cc_flr_round(env, MX_FLR, false, 0); }
 TB_TEST(reset_matrix_flr_load) { co_await cc_flr_round(env, MX_FLR, true, 0); }
 TB_TEST(reset_matrix_cc_flr_idle) { co_await cc_flr_round(env, MX_CC_FLR, false, 0); }
 TB_TEST(reset_matrix_cc_flr_load) { co_await cc_flr_round(env, MX_CC_FLR, true, 0); }
+TB_TEST(reset_matrix_shutdown_idle) { co_await shutdown_round(env, MX_SHUTDOWN, false); }
+TB_TEST(reset_matrix_shutdown_load) { co_await shutdown_round(env, MX_SHUTDOWN, true); }
+TB_TEST(reset_matrix_abrupt_idle) { co_await shutdown_round(env, MX_ABRUPT, false); }
+TB_TEST(reset_matrix_abrupt_load) { co_await shutdown_round(env, MX_ABRUPT, true); }
+TB_TEST(reset_matrix_qdelete_idle) { co_await qdelete_round(env, false); }
+TB_TEST(reset_matrix_qdelete_load) { co_await qdelete_round(env, true); }
 
 // CC.EN set in the first cycle after an FLR clear, while flr_req_i is high
 TB_TEST(reset_matrix_flr_enable) {

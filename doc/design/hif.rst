@@ -186,7 +186,10 @@ runs for that edge.
 ``clr_i`` returns the ID pool, the ring, the buffers, the credits and the
 counters to their reset state in one cycle. It must come only while ``idle_o``
 is high, because a clear with a burst open would abandon an AXI transaction,
-and an assertion checks this.
+and an assertion checks this. The R input register is left alone. The host
+may send a stray beat at any time, also in the cycle before the clear or in
+the clear cycle itself, and with nothing outstanding such a beat is dropped
+and reported in the next cycle like any other stray.
 
 =========  ======================================================
 Output     Meaning
@@ -196,7 +199,8 @@ busy_o     An AR, AW or W beat is waiting to go out, or an R beat
            Waiting for the host is not busy, because R and B valids
            wake the unit.
 idle_o     No read or write is outstanding on the host port and
-           nothing is buffered.
+           nothing is queued or buffered for a client. A stray
+           beat in the input register leaves it high.
 =========  ======================================================
 
 Checks

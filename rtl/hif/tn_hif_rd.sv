@@ -249,10 +249,10 @@ module tn_hif_rd
   // Every beat finds room in its client's buffer, so R is only held in reset
   assign m_host_rready_o = run_i;
 
+  // The clear leaves a beat taken in its cycle alone. Nothing is outstanding
+  // then, so the beat is a stray and must still be reported.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_valid_q <= 1'b0;
-    end else if (clr_i) begin
       in_valid_q <= 1'b0;
     end else begin
       in_valid_q <= m_host_rvalid_i && run_i;
@@ -397,8 +397,10 @@ module tn_hif_rd
     end
   end
 
+  // A beat in the input register with nothing outstanding is a stray, which
+  // belongs to no read, so it keeps the unit busy but not out of idle.
   assign busy_o = (ar_count != '0) || in_valid_q || (buf_busy != '0);
-  assign idle_o = !any_outstanding && !busy_o;
+  assign idle_o = !any_outstanding && (ar_count == '0) && (buf_busy == '0);
 
   // ------------------------------------------------------------------
   // Checks

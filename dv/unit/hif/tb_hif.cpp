@@ -484,6 +484,36 @@ static void test_clear(Bench& b) {
   }
 }
 
+// A stray beat taken in the cycle before a clear, in the clear cycle and in the cycle after it.
+// Each is dropped with one event, and reads run again after.
+static void test_clear_stray(Bench& b) {
+  for (int offset = -1; offset <= 1; offset++) {
+    for (int c = 0; c < CLIENTS; c++) {
+      b.cm[size_t(c)].enabled = true;
+      b.cm[size_t(c)].total = 20;
+    }
+    b.run_until_done(200000);
+    for (int i = 0; i < 2; i++) {
+      bool stray = i == (offset < 0 ? 0 : offset);
+      b.clear_now = i == (offset < 0 ? 1 : 0);
+      if (stray) {
+        b.stray_id = int(b.run.range(0, HOST_RIDS - 1));
+        b.dut->m_host_rvalid_i = 1;
+        b.dut->m_host_rid_i = uint8_t(b.stray_id);
+        b.dut->m_host_rlast_i = 1;
+        b.dut->m_host_rresp_i = AXI_OKAY;
+        b.dut->m_host_ruser_i = 0;
+      }
+      b.step();
+    }
+    b.run_for(4);
+    CHECK(b.run, b.stray_events == b.strays_sent, "stray beat %d cycles from the clear: %llu sent, %llu events",
+          offset, (unsigned long long)b.strays_sent, (unsigned long long)b.stray_events);
+  }
+  for (auto& m : b.cm) m.total = 40;
+  b.run_until_done(200000);
+}
+
 // rst_ni with reads out and beats waiting in every buffer, then requests from the first cycle
 // after it
 static void test_hard_reset(Bench& b) {
@@ -545,6 +575,8 @@ int main(int argc, char** argv) {
     test_stall(b, PRP);
   } else if (t == "clear") {
     test_clear(b);
+  } else if (t == "clear_stray") {
+    test_clear_stray(b);
   } else if (t == "hard_reset") {
     test_hard_reset(b);
   } else if (t == "random") {

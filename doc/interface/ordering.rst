@@ -28,10 +28,12 @@ Host reads
 ~~~~~~~~~~
 
 SQE fetches, PRP list reads and data reads share the read channel of the
-host AXI4 master. R is back-pressured only by reset: ``m_host_rready_o`` is
-high in every cycle from the first clock edge after ``rst_ni`` rises. A read
-is issued on AR only when its client's buffer in tn_hif has room for all of
-its beats, so a beat always finds room, and a client that stops taking beats
+host AXI4 master. R is back-pressured only by reset. ``m_host_rready_o``
+rises at the third ``clk_i`` edge after ``rst_ni`` rises, which is the first
+edge after the internal reset ends, and is high in every cycle from then on.
+It is low after the first two edges. A read is issued on AR only when its
+client's buffer in tn_hif has room for all of its beats, so a beat always
+finds room, and a client that stops taking beats
 delays no other client's beats. For example, while the buffer write channel
 stalls and tn_dma stops taking data beats, the beats of an SQE read issued in
 that time reach tn_sqf two cycles after R delivers them, as on an idle port.

@@ -786,14 +786,19 @@ TB_TEST(reset_matrix_stray_clear) {
   co_await one_read(env);
 }
 
-// m_host_rready_o from the first clock edge after rst_ni rises, after the
-// first reset and after three more, idle and under traffic. Every reset is
-// run before the cycles with RREADY low are reported.
+// m_host_rready_o low after the first two clock edges that follow rst_ni
+// rising and high from the third on, after the first reset and after three
+// more, idle and under traffic. Every reset is run before the cycles with
+// RREADY low are reported.
 TB_TEST(reset_matrix_rready_pin) {
   uint64_t rise = env.now;
   std::vector<unsigned> low{0};
-  env.each_cycle = [&env, &rise, &low] {
-    if (!env.in_reset && env.now > rise && !env.top->m_host_rready_o) low.back()++;
+  unsigned misplaced = 0;
+  env.each_cycle = [&env, &rise, &low, &misplaced] {
+    if (env.in_reset || env.now <= rise) return;
+    bool ready = env.top->m_host_rready_o;
+    if (!ready) low.back()++;
+    if (ready == (env.now <= rise + 2)) misplaced++;
   };
   for (unsigned round = 0; round < 3 && !log().failed; round++) {
     if (!co_await bringup(env, 2, 64)) co_return;
@@ -813,14 +818,15 @@ TB_TEST(reset_matrix_rready_pin) {
   }
   env.each_cycle = nullptr;
   std::string counts;
-  bool any = false;
+  bool wrong = false;
   for (unsigned n : low) {
     counts += (counts.empty() ? "" : ", ") + std::to_string(n);
-    any |= n != 0;
+    wrong |= n != 2;
   }
   std::printf("FIGURE rready_pin cycles with m_host_rready_o low after each reset: %s\n", counts.c_str());
-  TB_CHECK(!any, "m_host_rready_o low after the first clock edge that followed rst_ni rising, for %s cycles after "
-           "each of the %zu resets", counts.c_str(), low.size());
+  TB_CHECK(!wrong && !misplaced, "m_host_rready_o low for %s cycles after each of the %zu resets, %u of them "
+           "misplaced, where it must be low after exactly the first two clock edges that follow rst_ni rising",
+           counts.c_str(), low.size(), misplaced);
   co_await one_read(env);
 }
 

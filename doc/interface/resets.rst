@@ -123,8 +123,18 @@ after the cycle the reset begins, and a descriptor or buffer read that was
 already valid then stays until taken. Buffer writes and host data writes
 stop as given under Writes after the stop, and host reads as given under
 Host reads. The response channels keep accepting. The first cycle
-after the clear is an ordinary cycle. A CC write that sets EN in that cycle
-starts a new enable, and a read of CSTS presented in it returns RDY = 0.
+after the clear is an ordinary cycle, and a read of CSTS presented in it
+returns RDY = 0. After a controller reset, a CC write that sets EN in that
+cycle starts a new enable.
+
+After an FLR the function stays in FLR until ``flr_req_i`` falls, and an
+enable waits for that, because starting it earlier would only meet the FLR
+request again. A host does not touch the function before its FLR completes,
+but a CC write that sets EN while ``flr_done_o`` is high is still taken and
+stored, so CC reads back EN = 1. The enable then starts once ``flr_req_i`` is
+low. On an idle block with a good CC, a read of CSTS taken fewer than
+six cycles after the first cycle with ``flr_req_i`` low returns RDY = 0,
+and one taken six or more cycles after it returns RDY = 1.
 
 Host reads
 ~~~~~~~~~~

@@ -373,6 +373,48 @@ static Task<bool> reset_to_quiet(Env& env, Matrix& m) {
   co_return !log().failed;
 }
 
+// CC.EN written while flr_done_o is high is stored, and the enable waits
+// until flr_req_i falls. A CSTS read taken fewer than FLR_ENABLE_CYCLES
+// cycles after the fall reads RDY 0, and one taken later reads 1. With
+// phase 0 one read lands in the last cycle that must read 0, with phase 1 in
+// the first that must read 1.
+constexpr uint64_t FLR_ENABLE_CYCLES = 6;
+
+static Task<> flr_enable_waits(Env& env, FirstAccess& f, unsigned phase) {
+  TB_CHECK(f.csts->rdata == 0, "FLR: CSTS reads %08x in the first cycle after the clear", f.csts->rdata);
+  uint32_t cc = co_await env.bar.read(R_CC);
+  TB_CHECK(cc == MX_CC_ENABLE, "FLR: CC reads %08x after CC.EN was written in the first cycle after the clear", cc);
+
+  // Back-to-back CSTS reads, 3,000 cycles with flr_req_i high and then on to
+  // two reads past the bound
+  uint64_t t0 = env.now, fell = 0, target = 0, past = 0;
+  bool hit = false;
+  while (past < 2 && env.now - t0 < 4000) {
+    if (!fell && env.now - t0 >= 3000) {
+      env.top->flr_req_i = 0;
+      fell = env.now;
+      target = fell + FLR_ENABLE_CYCLES - 1 + phase;
+      co_await until([&env, target] { return env.now + 1 >= target; });
+    }
+    auto op = env.bar.push(false, R_CSTS, 0);
+    co_await until([op = op.get()] { return op->done; });
+    bool due = fell && op->accepted >= fell + FLR_ENABLE_CYCLES;
+    past += due;
+    hit |= fell && op->accepted == target;
+    if ((op->rdata & 1) != due) {
+      if (fell)
+        fail("FLR: CSTS read taken %llu cycles after flr_req_i fell reads %08x",
+             (unsigned long long)(op->accepted - fell), op->rdata);
+      else
+        fail("FLR: CSTS reads %08x with flr_req_i still high", op->rdata);
+      co_return;
+    }
+  }
+  TB_CHECK(past == 2, "FLR: CSTS reads did not reach the bound");
+  TB_CHECK(hit, "FLR: no CSTS read was taken %llu cycles after flr_req_i fell",
+           (unsigned long long)(target - fell));
+}
+
 // One controller reset or FLR, idle or under load, then the accesses of the
 // first cycle after its clear
 static Task<> cc_flr_round(Env& env, MatrixKind kind, bool load, unsigned delay, bool flr_enable = false) {
@@ -425,18 +467,7 @@ static Task<> cc_flr_round(Env& env, MatrixKind kind, bool load, unsigned delay,
   // acknowledge.
   bool after_clear = flr || f.csts->accepted >= ack_at + 3;
   if (flr_enable) {
-    // flr_req_i is still high, as the first cycle after the clear is an
-    // ordinary cycle whatever it does
-    bool started = co_await rdy_rises(env, 3000);
-    if (started) co_return;
-    uint32_t cc = co_await env.bar.read(R_CC);
-    env.top->flr_req_i = 0;
-    uint64_t fell = env.now;
-    bool later = co_await rdy_rises(env, 3000);
-    fail("FLR: CC.EN written in the first cycle after the clear started no enable in 3,000 cycles with flr_req_i "
-         "high (CC reads %08x); after flr_req_i fell RDY %s",
-         cc, later ? "rose" : "still did not rise");
-    note("flr_req_i fell @%llu", (unsigned long long)fell);
+    co_await flr_enable_waits(env, f, delay);
     co_return;
   }
   if (flr) {
@@ -724,15 +755,18 @@ TB_TEST(reset_matrix_abrupt_load) { co_await shutdown_round(env, MX_ABRUPT, true
 TB_TEST(reset_matrix_qdelete_idle) { co_await qdelete_round(env, false); }
 TB_TEST(reset_matrix_qdelete_load) { co_await qdelete_round(env, true); }
 
-// CC.EN set in the first cycle after an FLR clear, while flr_req_i is high
+// CC.EN set in the first cycle after an FLR clear, while flr_req_i is high,
+// once with a CSTS read just before the bound and once just at it
 TB_TEST(reset_matrix_flr_enable) {
-  co_await cc_flr_round(env, MX_FLR, false, 0, true);
-  if (log().failed) co_return;
-  env.top->flr_req_i = 0;
-  co_await until([&env] { return !env.top->flr_done_o; });
-  env.fw_auto_ack_reset = true;
-  if (!co_await env.disable()) co_return;
-  env.each_cycle = nullptr;
+  for (unsigned phase = 0; phase < 2; phase++) {
+    co_await cc_flr_round(env, MX_FLR, false, phase, true);
+    if (log().failed) co_return;
+    env.top->flr_req_i = 0;
+    co_await until([&env] { return !env.top->flr_done_o; });
+    env.fw_auto_ack_reset = true;
+    if (!co_await env.disable()) co_return;
+    env.each_cycle = nullptr;
+  }
   co_await one_read(env);
 }
 

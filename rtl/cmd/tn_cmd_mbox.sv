@@ -98,6 +98,7 @@ module tn_cmd_mbox
   logic [31:0] rdata;
   logic err;
   logic immediate;
+  logic window_open;
 
   tag_t sel_q;
   logic [BADDR_W-1:0] xfer_addr_q;
@@ -152,6 +153,7 @@ module tn_cmd_mbox
   assign in_ns = (addr[15:9] == 7'd2);
   assign ns_index = addr[NS_W+3:4];
   assign in_sqe = (addr[15:6] == 10'h021);
+  assign window_open = sqe_req_q || sqe_data_q;
 
   assign ctrl_tag = wdata[TAG_W-1:0];
   assign ctrl_len = wdata[25:13];
@@ -217,8 +219,10 @@ module tn_cmd_mbox
       sqe_req_q   <= 1'b0;
       sqe_data_q  <= 1'b0;
     end else if (clr_i) begin
-      busy_q      <= 1'b0;
-      rsp_valid_q <= 1'b0;
+      // The register bus is not cleared, so an access taken in the clear or
+      // before it is answered in the next cycle. A cut window read reads zero.
+      busy_q      <= access || window_open;
+      rsp_valid_q <= access || window_open;
       sqe_req_q   <= 1'b0;
       sqe_data_q  <= 1'b0;
     end else begin
@@ -532,8 +536,9 @@ module tn_cmd_mbox
   `TN_ASSERT_IMPL(MboxDoneAdminTag, xd_push, xd_in.tag < TAG_W'(ADMIN_TAGS), clk_i, rst_ni)
   `TN_ASSERT_IMPL(MboxWindowGrant, $past(sqe_req_q && !sqe_rd_gnt_i && !clr_i), sqe_rd_gnt_i,
                   clk_i, rst_ni)
-  // Every access is answered by its fourth cycle, window reads included
-  `TN_ASSERT(MboxAnswerBound, !(busy_q && $past(busy_q) && $past(busy_q, 2) && $past(busy_q, 3)
+  // Every access is answered by its fourth cycle, window reads and clears included
+  `TN_ASSERT_IMPL(MboxAnswerBound, access, ##[1:4] rb_rsp_valid_o, clk_i, rst_ni)
+  `TN_ASSERT(MboxReadyBound, !(busy_q && $past(busy_q) && $past(busy_q, 2) && $past(busy_q, 3)
              && $past(busy_q, 4)), clk_i, rst_ni)
   `TN_ASSERT_IMPL(MboxDoneExpected, xd_push, tag_xfers_q[xd_in.tag[ADMIN_IDX_W-1:0]] != '0, clk_i,
                   rst_ni)

@@ -338,11 +338,12 @@ with PSLVERR, are given in the APB register map. These rules are ours:
 * The namespace table is cleared by ``rst_ni`` and by FLR, not by a
   controller reset. Everything else here is cleared by the controller clear.
 * The clear does not drop a register access. An access taken before the
-  clear or in its cycle is ordered before it, so its effect is then cleared
-  like any other mailbox state, and it is answered in the cycle after the
-  clear if it has not been answered yet. A window read that the clear cuts
-  short reads zero. For example, an MB_POP read taken in the clear cycle
-  returns the popped tag, whose command the clear then drops.
+  clear or in its cycle is ordered before it, so what it changed in the
+  mailbox is then cleared like the rest, and it is answered in the cycle
+  after the clear if it has not been answered yet. A window read whose word
+  has not come from the RAM by the clear reads zero. For example, an MB_POP
+  read taken in the clear cycle returns the popped tag, whose command the
+  clear then drops.
   ``cmd_mbox_answer`` proves at every depth that each access is answered
   once, by its fourth cycle, with the clear free in any cycle.
 

@@ -220,7 +220,8 @@ module tn_cmd_mbox
       sqe_data_q  <= 1'b0;
     end else if (clr_i) begin
       // The register bus is not cleared, so an access taken in the clear or
-      // before it is answered in the next cycle. A cut window read reads zero.
+      // before it is answered in the next cycle. A window read whose word is
+      // not yet out of the RAM reads zero.
       busy_q      <= access || window_open;
       rsp_valid_q <= access || window_open;
       sqe_req_q   <= 1'b0;

@@ -111,7 +111,8 @@ module tn_mbox_answer_chk
     end
   end
 `else
-  OneAccess : assert property (@(posedge clk_i) disable iff (!rst_ni) open_q |-> !rb_valid_i);
+  OneAccess :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) open_q |-> !rb_valid_i);
   MboxAnswerBound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       open_q && !rb_rsp_valid_i |-> age_q < AGE_W'(ANSWER_WAIT));

@@ -139,7 +139,8 @@ module tn_mbox_fv
     if (rst_ni) begin
       BusyWhileOpen : assert (u_dut.busy_q == u_answer.open_q);
       AnswerWhileOpen : assert (!u_dut.rsp_valid_q || u_answer.open_q);
-      WindowWhileOpen : assert (!(u_dut.sqe_req_q || u_dut.sqe_data_q)
+      WindowWhileOpen :
+      assert (!(u_dut.sqe_req_q || u_dut.sqe_data_q)
           || (u_answer.open_q && u_answer.window_q && !u_answer.write_q && !u_dut.rsp_valid_q));
     end
   end

@@ -114,7 +114,7 @@ uniform from 200 to 1,000 cycles in every top-level test.
 | back-end response to CQE write | 10 cycles | within 16 cycles | `test` (cpl_latency) |
 | fetch, PRP, DMA clock enables at 20,000 4 KiB reads/s on one queue | 0.07%, 0.04%, 0.73% of cycles | at most 2% of cycles | `test` (low_rate_power) |
 | doorbell to a quiesced instance to SQE read | 22 cycles | within 48 cycles | `test` (qchan_wake_latency) |
-| SymbiYosys tasks at 4 queues and 16 tags | 18 of 18 pass: 4 proofs for every depth, 6 bounded at 8 to 16 cycles, 8 covers | the first three invariants proved | `formal` |
+| SymbiYosys tasks at 4 queues and 16 tags | 20 of 20 pass: 5 proofs for every depth, 6 bounded at 8 to 16 cycles, 9 covers | the first three invariants proved | `formal` |
 | RTL line and branch coverage | 98.9%, 98.0% | 90% of lines and branches | `coverage` |
 | cover points hit | 38 of 38 | all | `coverage` |
 | worst setup slack, slow corner, before placement | +176.1 ps, no failing endpoint | 0 | `synth` |

@@ -56,13 +56,13 @@ set_load 4 [all_outputs]
 # qactive_o through its own synchronizer, so the path has no clock relation
 # and we bound our part of it instead of timing it against clk. The port
 # delays still count on this path, so the bound is our 500 ps plus both.
-# Both ends refer to clk_io, whose source latency cancels. With
-# -ignore_clock_latency the launch kept its 250 ps and the capture lost it.
+# -ignore_clock_latency drops the network latency and the uncertainty, but
+# the launch keeps the source latency of clk_io, so the bound counts it too.
 set wake_inputs [get_ports -quiet {
   s_axil_awvalid_i s_axil_arvalid_i apb_psel_i bus_wake_i flr_req_i msix_en_i msix_fmask_i
 }]
 set wake_output [get_ports -quiet qactive_o]
 if {[llength $wake_output]} {
-  set_max_delay [expr {$io_max + 500 + $io_max}] -from $wake_inputs -to $wake_output
-  set_min_delay 0 -from $wake_inputs -to $wake_output
+  set_max_delay -ignore_clock_latency [expr {$io_latency + $io_max + 500 + $io_max}] -from $wake_inputs -to $wake_output
+  set_min_delay -ignore_clock_latency 0 -from $wake_inputs -to $wake_output
 }

@@ -134,6 +134,17 @@ class Env {
   bool strict_msix = true;           // one message per CQE, with coalescing off
   bool coalescing = false;           // a message covers every CQE of its vector before it
   uint64_t quiet_from = UINT64_MAX;  // no CQE or MSI-X may be issued from this cycle on
+  // A message read out of the table just before its vector or the function
+  // was masked still goes out, so a test that masks under traffic lets a
+  // message through for this many cycles after the mask
+  uint64_t mask_grace = 0;
+  uint64_t msix_mask_at[NUM_QUEUES]{}, msix_pins_at = 0;
+  // A message with no CQE since the last one that the test allows, such as
+  // the timer of CQEs that a held message released early already covered
+  std::function<bool(unsigned v)> msix_spare;
+  // With coalescing on, whether a message covers every CQE of its vector
+  // before it, or else only one
+  std::function<bool(unsigned v)> msix_covers_all;
 
   // Firmware view
   uint64_t evt_count[EV_COUNT]{};
@@ -1074,7 +1085,9 @@ class Env {
         }
       }
     } else if (a >= 0x2000 && a < 0x2000 + 16 * NUM_QUEUES && (a & 15) == 12) {
-      msix_masked[(a - 0x2000) / 16] = op.data & 1;
+      unsigned v = (a - 0x2000) / 16;
+      if ((op.data & 1) && !msix_masked[v]) msix_mask_at[v] = now;
+      msix_masked[v] = op.data & 1;
     }
   }
 
@@ -1195,10 +1208,14 @@ class Env {
       TB_CHECK(bytes.size() == 4 && (a0 & 3) == 0, "MSI-X write of %zu bytes", bytes.size());
       uint32_t data = host.mem.rd32(a0);
       TB_CHECK(data == msix_data[v], "MSI-X vector %u data %x, expected %x", v, data, msix_data[v]);
-      TB_CHECK(!msix_masked[v], "MSI-X message for masked vector %u", v);
-      TB_CHECK(top->msix_en_i && !top->msix_fmask_i, "MSI-X message while MSI-X is disabled or masked");
-      TB_CHECK(msix_pending_cqe[v] > 0 || msix_held[v], "MSI-X message for vector %u with no CQE before it", v);
-      if (coalescing) {
+      TB_CHECK(!msix_masked[v] || w.aw_cycle < msix_mask_at[v] + mask_grace, "MSI-X message for masked vector %u", v);
+      TB_CHECK((top->msix_en_i && !top->msix_fmask_i) || w.aw_cycle < msix_pins_at + mask_grace,
+               "MSI-X message while MSI-X is disabled or masked");
+      TB_CHECK(msix_pending_cqe[v] > 0 || msix_held[v] || (msix_spare && msix_spare(v)),
+               "MSI-X message for vector %u with no CQE before it", v);
+      if (coalescing && msix_covers_all && !msix_covers_all(v) && msix_pending_cqe[v]) {
+        msix_pending_cqe[v]--;
+      } else if (coalescing) {
         msix_pending_cqe[v] = 0;
         msix_held[v] = false;
       } else if (msix_pending_cqe[v]) {

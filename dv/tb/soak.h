@@ -56,6 +56,7 @@ struct SoakOpts {
   bool slow_host = false;       // host latency 1,000 to 3,000 cycles
   bool aer = true;              // an Asynchronous Event Request in half the epochs
   unsigned idle_thr = 256;
+  bool small_queues = false;    // I/O queues of 2 to 8 entries
 };
 
 class Soak {
@@ -318,7 +319,7 @@ class Soak {
   }
 
   Task<bool> make_cq(unsigned c) {
-    unsigned size = pick({2, 3, 4, 8, 16, 64, 256, 1024});
+    unsigned size = opts.small_queues ? pick({2, 3, 4, 8}) : pick({2, 3, 4, 8, 16, 64, 256, 1024});
     bool ien = !chance(0.1);
     bool made = co_await env.create_cq(c, size, urand(1, cqs), ien);
     if (resetting) co_return false;
@@ -331,7 +332,7 @@ class Soak {
   }
 
   Task<bool> make_sq(unsigned q, unsigned c) {
-    unsigned size = pick({2, 3, 5, 8, 16, 64, 256, 1024});
+    unsigned size = opts.small_queues ? pick({2, 3, 5, 8}) : pick({2, 3, 5, 8, 16, 64, 256, 1024});
     unsigned prio = urand(0, 3);
     bool made = co_await env.create_sq(q, size, c, prio);
     if (resetting) co_return false;

@@ -295,4 +295,67 @@ TB_TEST(coal_shared_vector) {
   co_await env.drain();
 }
 
+// A coalescing timer opened by a CQE just before a controller reset or FLR
+// would end while the reset waits for firmware's acknowledge. No message
+// may be built once the reset has begun.
+TB_TEST(reset_coal_timer) {
+  if (!co_await bringup(env, 1, 64)) co_return;
+  env.fw_auto_ack_reset = false;
+  auto log = std::make_shared<IrqLog>();
+  watch_irq(env, log);
+  CoalCfg cfg;
+  cfg.thr = 7;
+  cfg.time = 2;
+  cfg.tick = 200;
+  for (bool flr : {false, true}) {
+    const char* what = flr ? "FLR" : "controller reset";
+    co_await set_coalescing(env, cfg);
+    auto c = env.submit(1, env.make_rw(false, 1, flr ? 4096 : 0, 0));
+    co_await env.wait_done(c);
+    uint64_t cqe = env.now;
+
+    // The reset begins well inside the first tick of the timer
+    uint64_t begin;
+    if (flr) {
+      env.top->flr_req_i = 1;
+      begin = env.now + 1;
+    } else {
+      auto op = env.bar.post(R_CC, co_await env.bar.read(R_CC) & ~1u);
+      co_await until([op = op.get()] { return op->done; });
+      begin = op->finished;
+    }
+    TB_CHECK(begin < cqe + 150, "%s began %llu cycles after the CQE", what, (unsigned long long)(begin - cqe));
+    note("%s began @%llu, CQE seen @%llu", what, (unsigned long long)begin, (unsigned long long)cqe);
+    uint64_t quiet = env.evt_count[EV_RESET_QUIET];
+    co_await until([&env, quiet] { return env.evt_count[EV_RESET_QUIET] > quiet; });
+    co_await cycles(cfg.time * cfg.tick + 500);
+    for (uint64_t t : log->msg[1])
+      TB_CHECK(t < begin, "%s: message for vector 1 @%llu, %llu cycles after the reset began and %llu after the CQE",
+               what, (unsigned long long)t, (unsigned long long)(t - begin), (unsigned long long)(t - cqe));
+    log->msg[1].clear();
+    log->cqe[1].clear();
+
+    // Acknowledge, then bring the pair up again
+    co_await env.apb.write(F_CTL_ACK, 1);
+    if (flr) {
+      co_await until([&env] { return env.top->flr_done_o; });
+      env.forget_controller_state(true);
+      env.top->flr_req_i = 0;
+      co_await until([&env] { return !env.top->flr_done_o; });
+    } else {
+      for (;;) {
+        uint32_t v = co_await env.bar.read(R_CSTS);
+        if (!(v & 1)) break;
+        co_await cycles(10);
+      }
+      env.forget_controller_state(false);
+    }
+    co_await env.fw_init();
+    if (!co_await env.enable()) co_return;
+    co_await env.setup_msix(1);
+    if (!co_await env.create_pair(1, 64)) co_return;
+  }
+  co_await env.drain();
+}
+
 }  // namespace tb

@@ -34,20 +34,20 @@ class Mix {
     bool deliverable = true;
   };
   std::vector<Vector> vec = std::vector<Vector>(NUM_QUEUES);
-  // No timing check across a change of the coalescing settings
-  uint64_t settle_until = 0;
+  // No timing check across a change of the coalescing settings, and no
+  // count of messages while a timer of the old setting can still end
+  uint64_t settle_until = 0, loose_until = 0;
 
   // Buffer errors: one open at a time
   bool arm_write = false, arm_read = false;
   std::map<const Cmd*, CmdP> candidates;
   CmdP read_victim;
   unsigned candidate_hits = 0;
-  uint64_t armed_at = 0;
 
   // Figures
-  uint64_t messages = 0, spares = 0, lower_checked = 0, masks = 0, pin_drops = 0, rewrites = 0, buf_write_errs = 0,
-           buf_read_errs = 0, doorbells_sent = 0, strays = 0, desc_holds = 0, read_holds = 0, buf_holds = 0,
-           coal_changes = 0, short_pauses = 0;
+  unsigned long long messages = 0, spares = 0, lower_checked = 0, masks = 0, pin_drops = 0, rewrites = 0;
+  unsigned long long coal_changes = 0, buf_write_errs = 0, buf_read_errs = 0, doorbells_sent = 0, strays = 0;
+  unsigned long long desc_holds = 0, read_holds = 0, buf_holds = 0, short_pauses = 0;
 
   Mix(Env& e, Soak& s) : env(e), soak(s) {
     env.coalescing = true;
@@ -60,11 +60,15 @@ class Mix {
     };
     env.on_cqe_seen = [this](unsigned q, const Cmd& c, uint64_t aw) { on_cqe(q, c, aw); };
     env.on_msix = [this](unsigned v, uint64_t aw) { on_msix(v, aw); };
-    env.msix_covers_all = [this](unsigned v) { return coalesces(v) || vec[v].blocked_at + env.mask_grace >= env.now; };
+    env.msix_covers_all = [this](unsigned v) {
+      return coalesces(v) || vec[v].blocked_at + env.mask_grace >= env.now || settle_until == UINT64_MAX ||
+             env.now <= loose_until;
+    };
     env.msix_spare = [this](unsigned v) {
       // Around a release the held message and the CQEs' own ones can pass
       // each other, so extra messages are let through there
-      bool ok = env.now <= vec[v].spare_until || vec[v].blocked_at + env.mask_grace >= env.now;
+      bool ok = env.now <= vec[v].spare_until || vec[v].blocked_at + env.mask_grace >= env.now ||
+                settle_until == UINT64_MAX || env.now <= loose_until;
       vec[v].spare_until = 0;
       spares += ok;
       return ok;
@@ -134,7 +138,6 @@ class Mix {
   }
 
   void on_cqe(unsigned q, const Cmd& c, uint64_t aw) {
-    if (getenv("MIX_TRACE")) note("CQE q%u vec %u ien %d aw %llu sq %u cid %u", q, env.cq[q].vector, env.cq[q].ien, (unsigned long long)aw, c.sqid, c.cid);
     if (env.cq[q].ien) {
       Vector& x = vec[env.cq[q].vector];
       x.cqes.push_back(aw);
@@ -148,7 +151,6 @@ class Mix {
 
   // A message whose timer cannot have run out must have passed THR
   void on_msix(unsigned v, uint64_t aw) {
-    if (getenv("MIX_TRACE")) note("MSG vec %u aw %llu masked %d pins %d", v, (unsigned long long)aw, env.msix_masked[v], pins_on());
     messages++;
     Vector& x = vec[v];
     while (!x.cqes.empty() && x.cqes.front() + BUS_WINDOW < x.last_msg) x.cqes.pop_front();
@@ -249,7 +251,6 @@ class Mix {
     while (alive(g)) {
       co_await cycles(urand(3000, 20000));
       if (!alive(g)) break;
-      armed_at = env.now;
       if (chance(0.5))
         arm_write = true;
       else
@@ -279,7 +280,6 @@ class Mix {
       if (p < 0.6) {
         unsigned v = urand(0, soak.cqs);
         masks++;
-        if (getenv("MIX_TRACE")) note("mask vec %u", v);
         co_await env.bar.write(0x200c + 16 * v, 1);
         uint64_t hold = urand(20, 4000);
         if (chance(0.3)) {
@@ -292,9 +292,7 @@ class Mix {
         }
         co_await cycles(hold);
         co_await env.bar.write(0x200c + 16 * v, 0);
-        if (getenv("MIX_TRACE")) note("unmask vec %u", v);
       } else {
-        if (getenv("MIX_TRACE")) note("pins off");
         pin_drops++;
         env.msix_pins_at = env.now;
         if (p < 0.8)
@@ -325,8 +323,11 @@ class Mix {
       coal_changes++;
       env.submit(0, c);
       co_await env.wait_done(c);
+      // A timer opened under the old setting may end under either one
+      loose_until = env.now + (uint64_t)coal.time * coal.tick + 130 + BUS_WINDOW + PORT_SLACK;
       coal = next;
       settle_until = env.now + BUS_WINDOW;
+      note("Set Features from @%llu: coalescing THR %u TIME %u", (unsigned long long)c->submitted, coal.thr, coal.time);
     }
     if (settle_until == UINT64_MAX) settle_until = env.now + BUS_WINDOW;
     tasks--;
@@ -451,7 +452,8 @@ class Mix {
 
   void start(unsigned g) {
     running = true;
-    sched().spawn(masking(g));
+    // Without masks the lower bound of coalesced messages is checked more often
+    if (chance(0.7)) sched().spawn(masking(g));
     sched().spawn(buffer_errors(g));
     sched().spawn(stalls(g));
     sched().spawn(bad_doorbells(g));
@@ -463,6 +465,9 @@ class Mix {
   Task<> calm() {
     running = false;
     co_await until([this] { return tasks == 0; });
+    // Writes of an open buffer error finish before a reset can cancel them
+    uint64_t t0 = env.now;
+    co_await until([this, t0] { return candidates.empty() || env.now - t0 > BUF_ERROR_BOUND; });
     for (unsigned v = 0; v <= soak.cqs; v++)
       if (env.msix_masked[v]) co_await env.bar.write(0x200c + 16 * v, 0);
     env.top->msix_fmask_i = 0;
@@ -486,11 +491,8 @@ class Mix {
         "FIGURE mix_random messages=%llu spares=%llu lower_checked=%llu masks=%llu pin_drops=%llu rewrites=%llu "
         "coal_changes=%llu buf_write_errs=%llu buf_read_errs=%llu doorbells=%llu strays=%llu desc_holds=%llu "
         "read_holds=%llu buf_holds=%llu short_pauses=%llu\n",
-        (unsigned long long)messages, (unsigned long long)spares, (unsigned long long)lower_checked, (unsigned long long)masks,
-        (unsigned long long)pin_drops, (unsigned long long)rewrites, (unsigned long long)coal_changes,
-        (unsigned long long)buf_write_errs, (unsigned long long)buf_read_errs, (unsigned long long)doorbells_sent,
-        (unsigned long long)strays, (unsigned long long)desc_holds, (unsigned long long)read_holds,
-        (unsigned long long)buf_holds, (unsigned long long)short_pauses);
+        messages, spares, lower_checked, masks, pin_drops, rewrites, coal_changes, buf_write_errs, buf_read_errs,
+        doorbells_sent, strays, desc_holds, read_holds, buf_holds, short_pauses);
   }
 };
 
@@ -507,6 +509,7 @@ TB_TEST(mix_random) {
   o.churn = chance(0.6);
   o.large_share = Soak::pick({0, 1, 2, 5}) / 10.0;
   o.write_share = 0.2 + 0.05 * urand(0, 8);
+  o.small_queues = chance(0.3);
   Soak s(env, o);
   if (chance(0.5)) plant_media_errors(env, 32);
   Mix m(env, s);
@@ -522,7 +525,12 @@ TB_TEST(mix_random) {
     co_await until([&env, end] { return env.now >= end; });
     co_await m.calm();
     if (e + 1 == epochs) break;
-    EndKind kind = chance(0.6) ? END_CC : END_FLR;
+    // Whether a shutdown sends the messages of open coalescing timers is not
+    // specified, so shutdowns end only epochs without coalescing
+    bool coalescing = false;
+    for (unsigned v = 1; v < NUM_QUEUES; v++) coalescing |= m.coalesces(v);
+    EndKind kind = coalescing ? (EndKind)Soak::pick({END_CC, END_CC, END_FLR, END_PIN})
+                              : (EndKind)Soak::pick({END_CC, END_FLR, END_PIN, END_SHUT_NORMAL, END_SHUT_ABRUPT});
     if (!co_await s.end_epoch(kind)) co_return;
     m.forget();
   }
@@ -531,5 +539,9 @@ TB_TEST(mix_random) {
   s.report("mix_random");
   m.report();
 }
+
+// A run that sent a coalesced message after an FLR had gone quiet, kept at
+// its length as seed N of mix_random with --scale 3
+TB_TEST_SCALED(mix_random_x3, mix_random, 3);
 
 }  // namespace tb

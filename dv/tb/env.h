@@ -840,9 +840,15 @@ class Env {
     co_await apb.write(F_XFER_ADDR_HI, (uint32_t)(addr >> 32));
     co_await apb.write(F_XFER_OFFSET, (uint32_t)offset);
     co_await apb.write(F_XFER_TOTAL, (uint32_t)total);
+    // A pin reset ends the writes above at once, and the tag is gone with it
+    if (epoch != fw_epoch) {
+      fw_busy = false;
+      co_return false;
+    }
     auto op = apb.push(true, F_XFER_CTRL, tag | (uint32_t)len << 13 | (h2c ? 1u << 31 : 0));
     co_await until([op = op.get()] { return op->done; });
     fw_busy = false;
+    if (epoch != fw_epoch) co_return false;
     if (op->err) {
       fail("XFER_CTRL of tag %u offset %zu length %zu refused", tag, offset, len);
       co_return false;
@@ -869,7 +875,7 @@ class Env {
       co_return;
     }
     co_await apb.write(F_CPL_DW0, dw0);
-    co_await apb.write(F_CPL_CTRL, tag | status << 17);
+    if (epoch == ~0u || epoch == fw_epoch) co_await apb.write(F_CPL_CTRL, tag | status << 17);
     fw_busy = false;
   }
 

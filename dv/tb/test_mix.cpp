@@ -1,4 +1,4 @@
-// Mixed random test: soak traffic with coalescing, MSI-X masks, buffer errors and stalls
+// Soak traffic mixed with coalescing, MSI-X masks, buffer errors and stalled peers
 #include "soak.h"
 
 namespace tb {

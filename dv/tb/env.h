@@ -138,6 +138,17 @@ class Env {
   // under one, judges those messages itself
   bool msix_mask_race = false;
   std::function<bool(unsigned vector, uint32_t data)> msix_data_ok;
+  // A message read out of the table just before its vector or the function
+  // was masked still goes out, so a test that masks under traffic lets a
+  // message through for this many cycles after the mask
+  uint64_t mask_grace = 0;
+  uint64_t msix_mask_at[NUM_QUEUES]{}, msix_pins_at = 0;
+  // A message with no CQE since the last one that the test allows, such as
+  // the timer of CQEs that a held message released early already covered
+  std::function<bool(unsigned v)> msix_spare;
+  // With coalescing on, whether a message covers every CQE of its vector
+  // before it, or else only one
+  std::function<bool(unsigned v)> msix_covers_all;
 
   // Firmware view
   uint64_t evt_count[EV_COUNT]{};
@@ -835,9 +846,15 @@ class Env {
     co_await apb.write(F_XFER_ADDR_HI, (uint32_t)(addr >> 32));
     co_await apb.write(F_XFER_OFFSET, (uint32_t)offset);
     co_await apb.write(F_XFER_TOTAL, (uint32_t)total);
+    // A pin reset ends the writes above at once, and the tag is gone with it
+    if (epoch != fw_epoch) {
+      fw_busy = false;
+      co_return false;
+    }
     auto op = apb.push(true, F_XFER_CTRL, tag | (uint32_t)len << 13 | (h2c ? 1u << 31 : 0));
     co_await until([op = op.get()] { return op->done; });
     fw_busy = false;
+    if (epoch != fw_epoch) co_return false;
     if (op->err) {
       fail("XFER_CTRL of tag %u offset %zu length %zu refused", tag, offset, len);
       co_return false;
@@ -864,7 +881,7 @@ class Env {
       co_return;
     }
     co_await apb.write(F_CPL_DW0, dw0);
-    co_await apb.write(F_CPL_CTRL, tag | status << 17);
+    if (epoch == ~0u || epoch == fw_epoch) co_await apb.write(F_CPL_CTRL, tag | status << 17);
     fw_busy = false;
   }
 
@@ -1080,7 +1097,9 @@ class Env {
         }
       }
     } else if (a >= 0x2000 && a < 0x2000 + 16 * NUM_QUEUES && (a & 15) == 12) {
-      msix_masked[(a - 0x2000) / 16] = op.data & 1;
+      unsigned v = (a - 0x2000) / 16;
+      if ((op.data & 1) && !msix_masked[v]) msix_mask_at[v] = now;
+      msix_masked[v] = op.data & 1;
     }
   }
 
@@ -1200,7 +1219,7 @@ class Env {
       unsigned v = (a0 - MSIX_BASE) / 4;
       // A message already on AW when the mask arrives may go. A mask seen
       // one edge earlier must hold it back.
-      TB_CHECK(w.presented == 0 || !msix_off_at(w.presented - 1),
+      TB_CHECK(w.presented == 0 || !msix_off_at(w.presented - 1) || w.presented < msix_pins_at + mask_grace,
                "MSI-X message for vector %u presented on AW @%" PRIu64 " after msix_fmask_i rose or msix_en_i fell",
                (unsigned)((a0 - MSIX_BASE) / 4), w.presented);
       TB_CHECK(bytes.size() == 4 && (a0 & 3) == 0, "MSI-X write of %zu bytes", bytes.size());
@@ -1212,9 +1231,12 @@ class Env {
         if (on_msix) on_msix(v, w.aw_cycle);
         return;
       }
-      TB_CHECK(!msix_masked[v], "MSI-X message for masked vector %u", v);
-      TB_CHECK(msix_pending_cqe[v] > 0 || msix_held[v], "MSI-X message for vector %u with no CQE before it", v);
-      if (coalescing) {
+      TB_CHECK(!msix_masked[v] || w.aw_cycle < msix_mask_at[v] + mask_grace, "MSI-X message for masked vector %u", v);
+      TB_CHECK(msix_pending_cqe[v] > 0 || msix_held[v] || (msix_spare && msix_spare(v)),
+               "MSI-X message for vector %u with no CQE before it", v);
+      if (coalescing && msix_covers_all && !msix_covers_all(v) && msix_pending_cqe[v]) {
+        msix_pending_cqe[v]--;
+      } else if (coalescing) {
         msix_pending_cqe[v] = 0;
         msix_held[v] = false;
       } else if (msix_pending_cqe[v]) {

@@ -76,7 +76,9 @@ pnr-%:
 GL_TESTS = gl_reset_check gl_test
 GL_FLOP_INIT ?= 0
 GL_CELLS = $(STDCELL_V)
+GL_DEFINES =
 gl_test: GL_CELLS = $(BUILD)/gl/cells
+gl_test: GL_DEFINES = -DGL_MACRO_INIT="1'b$(GL_FLOP_INIT)"
 gl_test: gl_cells
 
 gl_cells:
@@ -92,7 +94,7 @@ $(GL_TESTS):
 	mkdir -p $(BUILD)/gl
 	iverilog -g2012 -o $(BUILD)/gl/$@.vvp -s $@ -I$(SYN_DIR) \
 	  -DBE_DESC_MSB=$(call port_msb,be_desc_o) -DBE_RSP_MSB=$(call port_msb,be_rsp_i) \
-	  -DBE_CANCEL_MSB=$(call port_msb,be_cancel_o) $(SYN_DIR)/$@.sv $(NETLIST) \
+	  -DBE_CANCEL_MSB=$(call port_msb,be_cancel_o) $(GL_DEFINES) $(SYN_DIR)/$@.sv $(NETLIST) \
 	  $(SYN_DIR)/models/*.v $(GL_CELLS)/*RVT*.v $(STDCELL_V)/empty.v
 	set -o pipefail; vvp -n $(BUILD)/gl/$@.vvp | tee $(BUILD)/gl/$@.log
 	grep -q '^PASS $@' $(BUILD)/gl/$@.log

@@ -10,6 +10,11 @@ module fakeram7_128x64 (
 );
   reg [63:0] mem[0:127];
 
+  // Start value of the gate-level test
+`ifdef GL_MACRO_INIT
+  initial for (int word = 0; word < 128; word++) mem[word] = {64{`GL_MACRO_INIT}};
+`endif
+
   always @(posedge clk) begin
     if (ce_in) begin
       if (we_in) mem[addr_in] <= wd_in;

@@ -10,6 +10,11 @@ module fakeram7_2048x39 (
 );
   reg [38:0] mem[0:2047];
 
+  // Start value of the gate-level test
+`ifdef GL_MACRO_INIT
+  initial for (int word = 0; word < 2048; word++) mem[word] = {39{`GL_MACRO_INIT}};
+`endif
+
   always @(posedge clk) begin
     if (ce_in) begin
       if (we_in) mem[addr_in] <= wd_in;

@@ -10,6 +10,11 @@ module fakeram7_64x256 (
 );
   reg [255:0] mem[0:63];
 
+  // Start value of the gate-level test
+`ifdef GL_MACRO_INIT
+  initial for (int word = 0; word < 64; word++) mem[word] = {256{`GL_MACRO_INIT}};
+`endif
+
   always @(posedge clk) begin
     if (ce_in) begin
       if (we_in) mem[addr_in] <= wd_in;

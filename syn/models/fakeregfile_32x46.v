@@ -13,6 +13,11 @@ module fakeregfile_32x46 (
 );
   reg [45:0] mem[0:31];
 
+  // Start value of the gate-level test
+`ifdef GL_MACRO_INIT
+  initial for (int word = 0; word < 32; word++) mem[word] = {46{`GL_MACRO_INIT}};
+`endif
+
   always @(posedge wclk) begin
     if (wen_in) mem[waddr_in] <= (wdata_in & wmask_in) | (mem[waddr_in] & ~wmask_in);
   end

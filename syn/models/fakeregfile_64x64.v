@@ -13,6 +13,11 @@ module fakeregfile_64x64 (
 );
   reg [63:0] mem[0:63];
 
+  // Start value of the gate-level test
+`ifdef GL_MACRO_INIT
+  initial for (int word = 0; word < 64; word++) mem[word] = {64{`GL_MACRO_INIT}};
+`endif
+
   always @(posedge wclk) begin
     if (wen_in) mem[waddr_in] <= (wdata_in & wmask_in) | (mem[waddr_in] & ~wmask_in);
   end

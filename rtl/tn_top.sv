@@ -867,11 +867,19 @@ module tn_top
       .irq_o           (irq_vec)
   );
 
+  // CSTS.RDY stays high until the clear, so this covers a reset from its
+  // first cycle to the clear. A disabled controller still releases held
+  // messages when the host unmasks them.
+  logic irq_stop;
+
+  assign irq_stop = ctl_rdy && !cpl_en;
+
   tn_irq u_irq (
       .clk_i         (gclk[U_IRQ]),
       .rst_ni        (rst_n),
       .clr_i         (ctl_clr),
       .flr_clr_i     (ctl_flr_clr),
+      .stop_i        (irq_stop),
       .ret_i         (ram_ret),
       .busy_o        (unit_busy[U_IRQ]),
       .idle_o        (irq_idle),

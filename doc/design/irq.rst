@@ -180,10 +180,18 @@ clr_i          Counts, tick counter, scanner and the message queue are reset,
                so open timers and queued messages are dropped. Table, masks
                and PBA are kept, so a message held before a controller reset
                is still sent when its vector is unmasked.
+stop_i         High from the first cycle of a controller reset or FLR to its
+               clear (CSTS.RDY and not ``cpl_en``). No release, expiry or
+               CQE fires, so no message is read out and no PBA bit is set.
+               Timers stay open until the clear drops them, and a CQE event
+               that tn_cq has already raised is taken and dropped.
 =============  ===============================================================
 
-An FLR must raise ``clr_i`` in the same cycle as ``flr_clr_i``, or the
-coalescing state survives it. The message queue is only reset by ``clr_i``,
+A message already in the queue when ``stop_i`` rises still goes to tn_hif,
+which answers it before the reset goes quiet. The stop matters when firmware
+is slow to acknowledge the reset, because a timer opened just before the reset
+would otherwise end while the reset waits and send its message. An FLR must raise ``clr_i`` in the same cycle as ``flr_clr_i``, or
+the coalescing state survives it. The message queue is only reset by ``clr_i``,
 because tn_hif is cleared in that same cycle and must not be left waiting for
 the beat of a request it has already accepted. Register accesses in flight are
 answered through both clears.
@@ -218,6 +226,8 @@ ReleaseOnlyPending        A release only for a vector with its PBA bit set
 FireNeverPending          A CQE or expiry that fires finds the PBA bit of its
                           vector clear, unless the vector is blocked
 OneSource                 At most one event a cycle
+NoMessageWhileStopped     Nothing fires and no CQE is counted while
+                          ``stop_i`` is high
 MsgNoOverflow             The message queue never overflows
 AdminNeverOpen            Vector 0 never has an open timer
 OfferOnlyOpen             A pending expiry always names an open timer

@@ -14,6 +14,7 @@ module tn_irq
     input  logic rst_ni,
     input  logic clr_i,
     input  logic flr_clr_i,
+    input  logic stop_i,
     input  logic ret_i,
     output logic busy_o,
     output logic idle_o,
@@ -217,11 +218,15 @@ module tn_irq
 
   // Release of held messages goes first, then timers, then new CQEs
   assign msg_room = (32'(msg_count) + 32'(s1_valid_q)) < MSG_DEPTH;
-  assign s0_open = msg_room && !rb_table_read && !clr_i;
+  assign s0_open = msg_room && !rb_table_read && !clr_i && !stop_i;
   assign take_release = s0_open && release_any;
   assign take_expire = s0_open && !release_any && expire_valid;
-  assign irq_ready_o = s0_open && !release_any && !expire_valid;
-  assign take_cqe = irq_valid_i && irq_ready_o;
+
+  // During a reset no message is started, and open timers wait for the
+  // clear. A CQE event that tn_cq had already raised is taken and dropped,
+  // because tn_cq does not go idle while it is held.
+  assign irq_ready_o = stop_i || (s0_open && !release_any && !expire_valid);
+  assign take_cqe = irq_valid_i && irq_ready_o && !stop_i;
   assign cqe_vec = irq_i[VIDX_W-1:0];
 
   tn_irq_coal u_coal (
@@ -486,6 +491,7 @@ module tn_irq
   `TN_ASSERT_IMPL(ReleaseOnlyPending, take_release, pba_q[release_vec], clk_i, rst_ni)
   `TN_ASSERT_IMPL(FireNeverPending, fire && !take_release, !pba_q[fire_vec] || fire_blocked, clk_i,
                   rst_ni)
+  `TN_ASSERT_IMPL(NoMessageWhileStopped, stop_i, !fire && !take_cqe, clk_i, rst_ni)
   `TN_ASSERT(OneSource, $onehot0({take_release, take_expire, take_cqe}), clk_i, rst_ni)
   `TN_ASSERT_IMPL(NoMessageWhileRamRetained, ret_i, !table_re && !table_write, clk_i, rst_ni)
 

@@ -5,6 +5,7 @@ module tn_irq_fv
 (
     input logic clk_i,
     input logic rst_ni,
+    input logic stop_i,
 
     input logic      msix_en_i,
     input logic      msix_fmask_i,
@@ -38,6 +39,7 @@ module tn_irq_fv
       .rst_ni        (rst_ni),
       .clr_i         (1'b0),
       .flr_clr_i     (1'b0),
+      .stop_i        (stop_i),
       .ret_i         (1'b0),
       .busy_o        (busy),
       .idle_o        (idle),

@@ -10,10 +10,9 @@ set out_min 0
 # hold keeps only 10 ps for variation. With 50 ps on hold as well, flop to
 # register-file paths (50 ps hold time) failed by up to 32 ps after CTS in
 # tn_sqf and asked for a hold buffer on most macro pins.
-set hold_uncertainty 10
 create_clock -name clk -period $clk_period [get_ports clk_i]
 set_clock_uncertainty -setup 50 [get_clocks clk]
-set_clock_uncertainty -hold $hold_uncertainty [get_clocks clk]
+set_clock_uncertainty -hold 10 [get_clocks clk]
 
 # Scan mode is static in function
 set test_mode [get_ports -quiet test_en_i]
@@ -25,27 +24,21 @@ if {[llength $test_mode]} {
 # The PCIe controller, the back end, the buffer and the firmware bus all
 # run on clk and take 30% of the period on their side. The minimum input
 # delay stands for their clock-to-output.
-# Port delays refer to clk_io, which reaches the peers' flops 250 ps after
-# the clock port, because the peers hang on the same clock tree as ours
-# (240 to 320 ps of insertion delay in the unit layouts). Against the ideal
-# port clock, inputs into flops and macros failed hold by 200 to 300 ps.
-# The latency is source latency, because CTS marks every clock propagated
-# and the flow then writes no network latency for clk_io. With network
-# latency the inputs lost their 250 ps after CTS and failed hold by as much.
+# The peers hang on the same clock tree as our flops, so every port delay
+# refers to the clock at one of our flops (the first clock pin by name).
+# Before CTS that is the ideal 250 ps below, and after CTS it follows the
+# tree of the unit at each corner. A virtual clock with one fixed latency
+# cannot stand for both a 120 ps tree (tn_ctl, outputs failed hold by
+# 130 ps) and a 460 ps one (tn_hif, inputs into macros failed by 120 ps).
 set io_latency 250
-create_clock -name clk_io -period $clk_period
-set_clock_latency -source $io_latency [get_clocks clk_io]
-set_clock_uncertainty -setup 50 [get_clocks clk_io]
-set_clock_uncertainty -hold $hold_uncertainty [get_clocks clk_io]
-
-# Until CTS, clk carries the same latency as an estimate of its tree.
 set_clock_latency $io_latency [get_clocks clk]
+set io_ref_pin [get_pins [lindex [lsort [lmap pin [all_registers -clock_pins] {get_full_name $pin}]] 0]]
 
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -max $io_max -clock clk_io $data_inputs
-set_input_delay -min $in_min -clock clk_io $data_inputs
-set_output_delay -max $io_max -clock clk_io [all_outputs]
-set_output_delay -min $out_min -clock clk_io [all_outputs]
+set_input_delay -max $io_max -clock clk -reference_pin $io_ref_pin $data_inputs
+set_input_delay -min $in_min -clock clk -reference_pin $io_ref_pin $data_inputs
+set_output_delay -max $io_max -clock clk -reference_pin $io_ref_pin [all_outputs]
+set_output_delay -min $out_min -clock clk -reference_pin $io_ref_pin [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4 [all_outputs]
@@ -56,13 +49,11 @@ set_load 4 [all_outputs]
 # qactive_o through its own synchronizer, so the path has no clock relation
 # and we bound our part of it instead of timing it against clk. The port
 # delays still count on this path, so the bound is our 500 ps plus both.
-# -ignore_clock_latency drops the network latency and the uncertainty, but
-# the launch keeps the source latency of clk_io, so the bound counts it too.
 set wake_inputs [get_ports -quiet {
   s_axil_awvalid_i s_axil_arvalid_i apb_psel_i bus_wake_i flr_req_i msix_en_i msix_fmask_i
 }]
 set wake_output [get_ports -quiet qactive_o]
 if {[llength $wake_output]} {
-  set_max_delay -ignore_clock_latency [expr {$io_latency + $io_max + 500 + $io_max}] -from $wake_inputs -to $wake_output
+  set_max_delay -ignore_clock_latency [expr {$io_max + 500 + $io_max}] -from $wake_inputs -to $wake_output
   set_min_delay -ignore_clock_latency 0 -from $wake_inputs -to $wake_output
 }

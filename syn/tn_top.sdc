@@ -25,13 +25,14 @@ if {[llength $test_mode]} {
 # run on clk and take 30% of the period on their side. The minimum input
 # delay stands for their clock-to-output.
 # The peers hang on the same clock tree as our flops, so every port delay
-# refers to the clock at one of our flops (the first clock pin by name).
-# Before CTS that is the ideal 250 ps below, and after CTS it follows the
-# tree of the unit at each corner. A virtual clock with one fixed latency
-# cannot stand for both a 120 ps tree (tn_ctl, outputs failed hold by
-# 130 ps) and a 460 ps one (tn_hif, inputs into macros failed by 120 ps).
+# refers to the clock at one of our flops (the first clock pin by name). clk
+# carries 250 ps of source latency for the tree above the unit, which stands
+# for the tree before CTS and adds to the unit's own tree after it. A virtual
+# clock with one fixed latency cannot stand for both a 120 ps tree (tn_ctl,
+# whose outputs failed hold by 130 ps) and a 460 ps one (tn_hif, whose inputs
+# into macros failed by 120 ps).
 set io_latency 250
-set_clock_latency $io_latency [get_clocks clk]
+set_clock_latency -source $io_latency [get_clocks clk]
 set io_ref_pin [get_pins [lindex [lsort [lmap pin [all_registers -clock_pins] {get_full_name $pin}]] 0]]
 
 set data_inputs [all_inputs -no_clocks]
@@ -49,11 +50,13 @@ set_load 4 [all_outputs]
 # qactive_o through its own synchronizer, so the path has no clock relation
 # and we bound our part of it instead of timing it against clk. The port
 # delays still count on this path, so the bound is our 500 ps plus both.
+# -ignore_clock_latency leaves the source latency of clk at the launch, so
+# the bound counts it too.
 set wake_inputs [get_ports -quiet {
   s_axil_awvalid_i s_axil_arvalid_i apb_psel_i bus_wake_i flr_req_i msix_en_i msix_fmask_i
 }]
 set wake_output [get_ports -quiet qactive_o]
 if {[llength $wake_output]} {
-  set_max_delay -ignore_clock_latency [expr {$io_max + 500 + $io_max}] -from $wake_inputs -to $wake_output
+  set_max_delay -ignore_clock_latency [expr {$io_latency + $io_max + 500 + $io_max}] -from $wake_inputs -to $wake_output
   set_min_delay -ignore_clock_latency 0 -from $wake_inputs -to $wake_output
 }

@@ -35,11 +35,15 @@ set io_latency 250
 set_clock_latency -source $io_latency [get_clocks clk]
 set io_ref_pin [get_pins [lindex [lsort [lmap pin [all_registers -clock_pins] {get_full_name $pin}]] 0]]
 
+# The gated clocks that tn_pwr hands to the other units (gclk_o) are
+# clocks, so they take no output delay. Timed as data, their hold failed
+# by 1 ps against the reference flop, which they feed.
 set data_inputs [all_inputs -no_clocks]
+set data_outputs [get_ports [lsearch -all -inline -not -glob [lmap port [all_outputs] {get_name $port}] gclk_o*]]
 set_input_delay -max $io_max -clock clk -reference_pin $io_ref_pin $data_inputs
 set_input_delay -min $in_min -clock clk -reference_pin $io_ref_pin $data_inputs
-set_output_delay -max $io_max -clock clk -reference_pin $io_ref_pin [all_outputs]
-set_output_delay -min $out_min -clock clk -reference_pin $io_ref_pin [all_outputs]
+set_output_delay -max $io_max -clock clk -reference_pin $io_ref_pin $data_outputs
+set_output_delay -min $out_min -clock clk -reference_pin $io_ref_pin $data_outputs
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4 [all_outputs]

@@ -115,43 +115,43 @@ uniform from 200 to 1,000 cycles in every top-level test.
 | fetch, PRP, DMA clock enables at 20,000 4 KiB reads/s on one queue | 0.07%, 0.04%, 0.73% of cycles | at most 2% of cycles | `test` (low_rate_power) |
 | doorbell to a quiesced instance to SQE read | 22 cycles | within 48 cycles | `test` (qchan_wake_latency) |
 | SymbiYosys tasks at 4 queues and 16 tags | 20 of 20 pass: 5 proofs for every depth, 6 bounded at 8 to 16 cycles, 9 covers | the first three invariants proved | `formal` |
-| RTL line and branch coverage | 98.9%, 98.0% | 90% of lines and branches | `coverage` |
-| cover points hit | 38 of 38 | all | `coverage` |
+| RTL line and branch coverage | 99.0%, 98.1% | 90% of lines and branches | `coverage` |
+| cover points hit | 39 of 39 | all | `coverage` |
 | worst setup slack, slow corner, before placement | +176.1 ps, no failing endpoint | 0 | `synth` |
-| cells, area (macros included) | 317,486, 95,699 um2 | | `synth` |
-| control outputs unknown after reset from X | 0 of 200 cycles | 0 | `synth` (gl_reset_check) |
-| gate-level Write and Read with CQEs and MSI-X | pass, 883 cycles | pass | `gl_test` |
+| cells, area (macros included) | 317,857, 95,673 um2 | | `synth` |
+| control outputs unknown after reset from X | GLRC_FIGURE | 0 | `synth` (gl_reset_check) |
+| gate-level Write and Read with CQEs and MSI-X | GLTEST_FIGURE | pass | `gl_test` |
 | mutants killed or proved equivalent | 30 of 30 (26 killed, 4 proved), none waived | 30, at most two waived | `mutants` |
 
 The payload figures count payload beats per clock cycle over the middle of
 the run, which can never exceed their share of the beats on the channel
 (1.000 and 0.998 in the same runs).
 
-The `synth` and `gl_test` figures come from the RTL as it stood before its
-last change, the stop of dispatch and of the data mover at reset.
+The `synth`, `gl_reset_check` and `gl_test` figures come from the RTL
+before its last change, which stops tn_irq from starting MSI-X messages
+during a reset (one port and a few gates in tn_irq).
 
 Layout runs each unit alone from one `config.mk` and one SDC (`make pnr`,
 one `pnr-<unit>` target a unit), with setup and hold slack taken from the
-routed parasitics at each corner. These units pass on this release's RTL:
+routed parasitics at each corner. These units pass with this release's RTL
+and constraints:
 
 | unit | cells | area (um2) | routed nets | DRC | setup WC, BC | hold WC, BC | make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| tn_arb | 3,884 | 377 | 4,025 | 0 | +212.4, +849.2 ps | +10.6, +3.3 ps | `pnr` (pnr-arb) |
-| tn_ctl | 3,185 | 343 | 3,096 | 0 | +535.8, +675.4 ps | +12.0, +2.0 ps | `pnr` (pnr-ctl) |
-| tn_pwr | 716 | 77 | 654 | 0 | +205.1, +294.7 ps | +10.4, +1.7 ps | `pnr` (pnr-pwr) |
-| tn_regs | 6,094 | 676 | 6,034 | 0 | +654.9, +728.4 ps | +11.9, +2.3 ps | `pnr` (pnr-regs) |
+README_LAYOUT_ROWS
 
-tn_sqf, tn_cq, tn_prp, tn_hif and tn_dma fail hold repair after CTS, tn_irq
-and tn_qtab (at the reduced sizes of `TN_SMALL`) had not finished detailed
-routing, and tn_cmd has not been laid out (see the known issues and
-`syn/README.rst`).
+The other units are listed in the known issues.
 
 ## Known issues
 
 | issue | reason |
 | --- | --- |
-| `make pnr` fails for tn_sqf, tn_cq, tn_prp, tn_hif and tn_dma, which hold register-file macros, and tn_cmd has not been laid out on this release's RTL. tn_irq and tn_qtab had not finished routing. | After CTS, paths into the macros and inputs that go straight into flops fail hold by 200 to 380 ps, and the hold repair stops at the flow's buffer limit (tn_sqf, tn_prp, tn_hif, tn_dma) or leaves buffers the detailed placer cannot place (tn_cq, twice). The 50 ps clock uncertainty also applies to hold, and the port delays use one clock latency for both corners. `syn/README.rst` (Layout) gives each unit's best figure and the next step. tn_cmd (71,000 cells, 53,000 at the reduced sizes) needs more than two hours of layout. |
-| The gate-level top-level test (`make gl_test`) starts every flop without reset at 0 (or 1), not unknown. | With those flops unknown, the synthesized cone of the DMA read planner's offset turns unknown at its first load although the RTL selects a known value, and the unknowns reach the clock-gate enables. The RTL never reads those flops before writing them, and the test passes from 0 and from 1 alike (Synthesis and layout, Gate-level top-level test). The reset from unknown state is checked by `gl_reset_check`. |
+| `make pnr` has not finished for tn_cmd, tn_cq, tn_dma, tn_hif, tn_irq, tn_prp, tn_qtab and tn_sqf with this release's constraints. | Their runs used the constraints before the last change to the port delays. With those, every one of them got through CTS and hold repair, and six through global routing with positive setup and hold slack at the slow corner. Detailed routing of tn_cq, tn_irq, tn_prp and tn_sqf was stopped when eight routes at once ran the machine out of memory, and the others had not finished in the time taken. Synthesis and layout (Layout) gives each unit's figures. |
+| The gate-level top-level test (`make gl_test`) starts every flop without reset and every RAM macro at 0 (or 1), not unknown. | With those flops unknown, the synthesized cone of the DMA read planner's offset turns unknown at its first load although the RTL selects a known value. With the macros unknown, the load of the admin CQ reads an unwritten table entry, and the synthesized cone of the new phase bit, which the RTL sets to 1 whatever was read, turns unknown and reaches the CQE. The test passes from 0 and from 1 alike (Synthesis and layout, Gate-level top-level test). The reset from unknown state is checked by `gl_reset_check`. |
+| GLRC_ISSUE |
+| MSI-X messages already read out of the table when `msix_fmask_i` rises or `msix_en_i` falls can still be presented on AW afterwards, with no bound while the host write port is held (`collide_msix_mask`, failing). | tn_irq checks the function mask when it picks a vector, and a message that has left the table waits in tn_irq's queues and in tn_hif's write queue, which do not look at the mask again. |
+| A stray host R or B beat that arrives while the instance is quiesced (Q_STOPPED) is taken but not reported. | tn_hif's clock is stopped while its ready outputs stay high, and host R and B valids are not wake sources. |
+| After a pin reset, the mailbox accepts a data transfer request for a tag that no command owns and moves data to host memory from the stale context of that tag. | The specification does not say that such a request is refused. A firmware that follows the mailbox rules never sends one. |
 | While the buffer write channel is held, a Read or Dataset Management command fetched behind a write still waits for the channel to move. Flush and Write Zeroes pass the stalled write on their own path (`dispatch_under_write_hold`). | PRP records of all data commands come from tn_prp in one order, so the chunk sequencer takes data commands in order, and the write chunks ahead wait for tn_dma, whose chunk table stays full while buffer writes are held. |
 | Most cross-unit invariants are proved by bounded checks. The MSI-X-after-CQE rule of tn_irq, the reserve bound, the host write order of tn_hif and the tag rules of tn_sqf hold at every depth, the last with at most four fetches open. | The tag-life argument joins the complete tn_sqf proof with tn_cmd, tn_cq and tn_qtab proofs of depth 10 to 16 and holds to 10 cycles, which does not reach a back-end completion or a data move. Formal proofs (Depths) gives each depth and what it covers. |
 | A CQE's SQHD covering its own entry rests on a pipeline margin of one cycle. | The fetch-done reaches the queue table two cycles after the last beat and tn_cq reads the head at least two cycles after it takes the completion. A checker bound into every top-level test asserts the rule. |

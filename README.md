@@ -119,8 +119,8 @@ uniform from 200 to 1,000 cycles in every top-level test.
 | cover points hit | 39 of 39 | all | `coverage` |
 | worst setup slack, slow corner, before placement | +176.1 ps, no failing endpoint | 0 | `synth` |
 | cells, area (macros included) | 317,857, 95,673 um2 | | `synth` |
-| control outputs unknown after reset from X | GLRC_FIGURE | 0 | `synth` (gl_reset_check) |
-| gate-level Write and Read with CQEs and MSI-X | GLTEST_FIGURE | pass | `gl_test` |
+| control outputs unknown after reset from X | 197 of 200 cycles (`qactive_o`, `aspm_idle_o`) | 0 | `synth` (gl_reset_check) |
+| gate-level Write and Read with CQEs and MSI-X | pass, 883 cycles | pass | `gl_test` |
 | mutants killed or proved equivalent | 30 of 30 (26 killed, 4 proved), none waived | 30, at most two waived | `mutants` |
 
 The payload figures count payload beats per clock cycle over the middle of
@@ -148,7 +148,7 @@ The other units are listed in the known issues.
 | --- | --- |
 | `make pnr` has not finished for tn_cmd, tn_cq, tn_dma, tn_hif, tn_irq, tn_prp, tn_qtab and tn_sqf with this release's constraints. | Their runs used the constraints before the last change to the port delays. With those, every one of them got through CTS and hold repair, and six through global routing with positive setup and hold slack at the slow corner. Detailed routing of tn_cq, tn_irq, tn_prp and tn_sqf was stopped when eight routes at once ran the machine out of memory, and the others had not finished in the time taken. Synthesis and layout (Layout) gives each unit's figures. |
 | The gate-level top-level test (`make gl_test`) starts every flop without reset and every RAM macro at 0 (or 1), not unknown. | With those flops unknown, the synthesized cone of the DMA read planner's offset turns unknown at its first load although the RTL selects a known value. With the macros unknown, the load of the admin CQ reads an unwritten table entry, and the synthesized cone of the new phase bit, which the RTL sets to 1 whatever was read, turns unknown and reaches the CQE. The test passes from 0 and from 1 alike (Synthesis and layout, Gate-level top-level test). The reset from unknown state is checked by `gl_reset_check`. |
-| GLRC_ISSUE |
+| `gl_reset_check` fails on the netlist of this release's RTL: `qactive_o` is unknown from the third cycle after reset and `aspm_idle_o` from the eleventh. | Gate-level X pessimism in the synthesized cone of the C2H owed-byte counter of tn_dma (`owed_q`). Its adder merges the select of a length read from an unwritten, unreset FIFO entry, so the unknown length bits meet in XNOR and AO21 gates before the select masks them. The cone gives 0 for every two-valued setting of those bits, and the check passes with them forced to 0 or to 1. The counter's idle term reaches `qactive_o` through tn_pwr. The netlist of the RTL before this release's last four design fixes passed, with the same tn_dma source. |
 | MSI-X messages already read out of the table when `msix_fmask_i` rises or `msix_en_i` falls can still be presented on AW afterwards, with no bound while the host write port is held (`collide_msix_mask`, failing). | tn_irq checks the function mask when it picks a vector, and a message that has left the table waits in tn_irq's queues and in tn_hif's write queue, which do not look at the mask again. |
 | A stray host R or B beat that arrives while the instance is quiesced (Q_STOPPED) is taken but not reported. | tn_hif's clock is stopped while its ready outputs stay high, and host R and B valids are not wake sources. |
 | After a pin reset, the mailbox accepts a data transfer request for a tag that no command owns and moves data to host memory from the stale context of that tag. | The specification does not say that such a request is refused. A firmware that follows the mailbox rules never sends one. |

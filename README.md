@@ -138,7 +138,10 @@ and constraints:
 
 | unit | cells | area (um2) | routed nets | DRC | setup WC, BC | hold WC, BC | make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-README_LAYOUT_ROWS
+| tn_arb | 3,849 | 375 | 3,990 | 0 | +137.6, +814.9 ps | +72.4, +26.9 ps | `pnr` (pnr-arb) |
+| tn_ctl | 2,951 | 325 | 2,862 | 0 | +565.5, +686.6 ps | +71.8, +27.4 ps | `pnr` (pnr-ctl) |
+| tn_pwr | 661 | 73 | 599 | 0 | +133.6, +325.7 ps | +57.3, +20.8 ps | `pnr` (pnr-pwr) |
+| tn_regs | 5,325 | 620 | 5,265 | 0 | +654.1, +728.1 ps | +72.4, +27.3 ps | `pnr` (pnr-regs) |
 
 The other units are listed in the known issues.
 
@@ -146,7 +149,7 @@ The other units are listed in the known issues.
 
 | issue | reason |
 | --- | --- |
-| `make pnr` has not finished for tn_cmd, tn_cq, tn_dma, tn_hif, tn_irq, tn_prp, tn_qtab and tn_sqf with this release's constraints. | Their runs used the constraints before the last change to the port delays. With those, every one of them got through CTS and hold repair, and six through global routing with positive setup and hold slack at the slow corner. Detailed routing of tn_cq, tn_irq, tn_prp and tn_sqf was stopped when eight routes at once ran the machine out of memory, and the others had not finished in the time taken. Synthesis and layout (Layout) gives each unit's figures. |
+| `make pnr` has not finished for tn_cmd, tn_cq, tn_dma, tn_hif, tn_irq, tn_prp, tn_qtab and tn_sqf with this release's constraints, after two attempts each. | Their runs used the constraints before the last change to the port delays, and predate the last fixes to tn_hif, tn_cmd and tn_irq. With those constraints every one of them got through CTS and hold repair (to +5 ps), and six through global routing with positive setup and hold slack at the slow corner (best, tn_dma: +194.5 and +22.3 ps). tn_qtab was routed with DRC 0 and failed its own fast-corner hold by 22.6 ps at its ports, and meets setup and hold at both corners when the same layout is timed with this release's constraints. The kernel stopped the detailed routing of tn_cq, tn_dma, tn_irq, tn_prp and tn_sqf when eight routes at once ran the machine out of memory, and tn_cmd and tn_hif were stopped in global routing for time. Synthesis and layout (Layout) gives each unit's figures. |
 | The gate-level top-level test (`make gl_test`) starts every flop without reset and every RAM macro at 0 (or 1), not unknown. | With those flops unknown, the synthesized cone of the DMA read planner's offset turns unknown at its first load although the RTL selects a known value. With the macros unknown, the load of the admin CQ reads an unwritten table entry, and the synthesized cone of the new phase bit, which the RTL sets to 1 whatever was read, turns unknown and reaches the CQE. The test passes from 0 and from 1 alike (Synthesis and layout, Gate-level top-level test). The reset from unknown state is checked by `gl_reset_check`. |
 | `gl_reset_check` fails on the netlist of this release's RTL: `qactive_o` is unknown from the third cycle after reset and `aspm_idle_o` from the eleventh. | Gate-level X pessimism in the synthesized cone of the C2H owed-byte counter of tn_dma (`owed_q`). Its adder merges the select of a length read from an unwritten, unreset FIFO entry, so the unknown length bits meet in XNOR and AO21 gates before the select masks them. The cone gives 0 for every two-valued setting of those bits, and the check passes with them forced to 0 or to 1. The counter's idle term reaches `qactive_o` through tn_pwr. The netlist of the RTL before this release's last four design fixes passed, with the same tn_dma source. |
 | MSI-X messages already read out of the table when `msix_fmask_i` rises or `msix_en_i` falls can still be presented on AW afterwards, with no bound while the host write port is held (`collide_msix_mask`, failing). | tn_irq checks the function mask when it picks a vector, and a message that has left the table waits in tn_irq's queues and in tn_hif's write queue, which do not look at the mask again. |

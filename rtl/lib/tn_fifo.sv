@@ -4,10 +4,11 @@
 // taken straight from the storage, so the read side has no combinational
 // path from the write side.
 module tn_fifo #(
-    parameter  int unsigned WIDTH = 8,
-    parameter  int unsigned DEPTH = 2,
-    localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
-    localparam int unsigned CNT_W = $clog2(DEPTH + 1)
+    parameter  int unsigned             WIDTH      = 8,
+    parameter  int unsigned             DEPTH      = 2,
+    parameter  logic        [WIDTH-1:0] RESET_MASK = '0,
+    localparam int unsigned             PTR_W      = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int unsigned             CNT_W      = $clog2(DEPTH + 1)
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
@@ -24,6 +25,7 @@ module tn_fifo #(
   `include "tn_assert.svh"
 
   logic [WIDTH-1:0] mem_q[DEPTH];
+  logic [WIDTH-1:0] mem_reset_q[DEPTH];
   logic [PTR_W-1:0] wptr_q, wptr_d;
   logic [PTR_W-1:0] rptr_q, rptr_d;
   logic [CNT_W-1:0] count_q, count_d;
@@ -31,7 +33,7 @@ module tn_fifo #(
 
   assign in_ready_o = (count_q != CNT_W'(DEPTH));
   assign out_valid_o = (count_q != '0);
-  assign out_data_o = mem_q[rptr_q];
+  assign out_data_o = (mem_q[rptr_q] & ~RESET_MASK) | (mem_reset_q[rptr_q] & RESET_MASK);
   assign count_o = count_q;
 
   assign push = in_valid_i && in_ready_o;
@@ -80,11 +82,26 @@ module tn_fifo #(
     end
   end
 
-  // Storage holds data only, so it needs no reset
+  // Storage
+  // Bits in RESET_MASK are kept in flops with a reset, for fields the reader
+  // uses in control state. An unwritten entry then reads as 0 in the netlist
+  // too, where its unknown bits could otherwise pass a masking select.
   always_ff @(posedge clk_i) begin
     if (push) begin
-      mem_q[wptr_q] <= in_data_i;
+      mem_q[wptr_q] <= in_data_i & ~RESET_MASK;
     end
+  end
+
+  if (RESET_MASK != '0) begin : g_reset_bits
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        mem_reset_q <= '{default: '0};
+      end else if (push) begin
+        mem_reset_q[wptr_q] <= in_data_i & RESET_MASK;
+      end
+    end
+  end else begin : g_no_reset_bits
+    assign mem_reset_q = '{default: '0};
   end
 
   // Checks

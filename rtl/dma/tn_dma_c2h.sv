@@ -78,6 +78,17 @@ module tn_dma_c2h
     logic   err;
   } ready_t;
 
+  // FIFO fields read into control state, whose storage has a reset
+  localparam burst_t BURST_CONTROL = '{
+      slot_beats: '1,
+      host_len: '1,
+      rot: '1,
+      delta: 1'b1,
+      chunk_last: 1'b1,
+      default: '0
+  };
+  localparam ready_t READY_CONTROL = '{len: '1, chunk_last: 1'b1, default: '0};
+
   // ------------------------------------------------------------------
   // Burst planner
   // ------------------------------------------------------------------
@@ -100,6 +111,8 @@ module tn_dma_c2h
   // Planned burst waiting for FIFO room and AR
   logic burst_valid_q;
   burst_t burst_q;
+  blen_t burst_len_q;
+  logic burst_last_q;
   logic [OFF_W-6:0] burst_first_q;
   logic [OFF_W-6:0] burst_end_q;
   logic [BADDR_W-PAGE_SHIFT-1:0] burst_base_q;
@@ -151,6 +164,18 @@ module tn_dma_c2h
     end
   end
 
+  // The burst length and last flag feed reserved_q and the skip, so they are
+  // kept apart from burst_q with a reset.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      burst_len_q  <= '0;
+      burst_last_q <= 1'b0;
+    end else if (plan_step) begin
+      burst_len_q  <= blen_t'((9'(plan_addr_q[4:0]) + 9'(step_len) - 1'b1) >> 5);
+      burst_last_q <= step_chunk_end;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (chunk_take) begin
       plan_slot_q   <= chunk_slot_i;
@@ -181,12 +206,12 @@ module tn_dma_c2h
 
     if (plan_step) begin
       burst_q.addr <= plan_addr_q;
-      burst_q.host_len <= blen_t'((9'(plan_addr_q[4:0]) + 9'(step_len) - 1'b1) >> 5);
+      burst_q.host_len <= '0;
       burst_q.rot <= plan_offset_q[4:0] - plan_addr_q[4:0];
       burst_q.delta <= plan_offset_q[4:0] < plan_addr_q[4:0];
       burst_q.first_lane <= plan_addr_q[4:0];
       burst_q.last_lane <= lane_t'(plan_addr_q[4:0] + lane_t'(step_len) - 1'b1);
-      burst_q.chunk_last <= step_chunk_end;
+      burst_q.chunk_last <= 1'b0;
       burst_q.slot <= plan_slot_q;
       burst_q.slot_beats <= '0;
       burst_first_q <= plan_offset_q[OFF_W-1:5];
@@ -208,7 +233,9 @@ module tn_dma_c2h
     burst_slot_beats = SBEAT_W'(burst_last_beat - burst_first_beat);
     burst_entry = burst_q;
     burst_entry.slot_beats = burst_slot_beats;
-    burst_host_beats = RESERVED_W'(burst_q.host_len) + 1'b1;
+    burst_entry.host_len = burst_len_q;
+    burst_entry.chunk_last = burst_last_q;
+    burst_host_beats = RESERVED_W'(burst_len_q) + 1'b1;
   end
 
   assign burst_issue = burst_valid_q && (!ar_valid_q || m_buf_arready_i) && burst_fifo_ready
@@ -254,8 +281,9 @@ module tn_dma_c2h
   logic [3:0] active_count;
 
   tn_fifo #(
-      .WIDTH($bits(burst_t)),
-      .DEPTH(BURSTS)
+      .WIDTH     ($bits(burst_t)),
+      .DEPTH     (BURSTS),
+      .RESET_MASK(BURST_CONTROL)
   ) u_burst_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -404,8 +432,9 @@ module tn_dma_c2h
   );
 
   tn_fifo #(
-      .WIDTH($bits(ready_t)),
-      .DEPTH(BURSTS)
+      .WIDTH     ($bits(ready_t)),
+      .DEPTH     (BURSTS),
+      .RESET_MASK(READY_CONTROL)
   ) u_ready_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -423,8 +452,8 @@ module tn_dma_c2h
   // chunk's last one still ends it with an Internal Error event, but only
   // after every burst ahead of it has left, so events keep chunk order.
   assign burst_skip = burst_valid_q && !move_en_i
-      && (!burst_q.chunk_last || (!evt_valid_q && !ready_valid && (active_count == '0)));
-  assign skip_last = burst_skip && burst_q.chunk_last;
+      && (!burst_last_q || (!evt_valid_q && !ready_valid && (active_count == '0)));
+  assign skip_last = burst_skip && burst_last_q;
 
   // The chunk's event register must be free before its last burst goes.
   // Once moves stop, a request not yet shown to the host interface is

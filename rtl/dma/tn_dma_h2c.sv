@@ -130,7 +130,9 @@ module tn_dma_h2c
   track_idx_t track_free_idx;
 
   logic hrd_valid_q;
-  hrd_req_t hrd_q;
+  haddr_t hrd_addr_q;
+  blen_t hrd_len_q;
+  rctx_t hrd_ctx_q;
 
   logic chunk_take;
   logic plan_step;
@@ -223,14 +225,22 @@ module tn_dma_h2c
       end
     end
     if (plan_step) begin
-      hrd_q.addr <= plan_addr_q;
-      hrd_q.len  <= blen_t'((10'(plan_addr_q[4:0]) + 10'(step_len) - 1'b1) >> 5);
-      hrd_q.ctx  <= rctx_t'(track_free_idx);
+      hrd_addr_q <= plan_addr_q;
+      hrd_ctx_q  <= rctx_t'(track_free_idx);
+    end
+  end
+
+  // tn_hif takes the request length into its read credits, so it has a reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hrd_len_q <= '0;
+    end else if (plan_step) begin
+      hrd_len_q <= blen_t'((10'(plan_addr_q[4:0]) + 10'(step_len) - 1'b1) >> 5);
     end
   end
 
   assign hrd_valid_o = hrd_valid_q;
-  assign hrd_o = hrd_q;
+  assign hrd_o = '{addr: hrd_addr_q, len: hrd_len_q, ctx: hrd_ctx_q};
 
   // ------------------------------------------------------------------
   // Read trackers

@@ -100,6 +100,7 @@ module tn_prp_list
   read_idx_t chain_read_q, chain_read_d;
   haddr_t chain_ptr_q;
   hrd_req_t hrd_q, hrd_d;
+  blen_t hrd_len_q;
   read_idx_t issue_read_q, issue_read_d;
   logic [NUM_W-1:0] issue_num_q, issue_num_d;
   logic issue_chain_q, issue_chain_d;
@@ -168,6 +169,7 @@ module tn_prp_list
     slots_d = slots_q;
     chain_read_d = chain_read_q;
     hrd_d = hrd_q;
+    hrd_d.len = hrd_len_q;
     issue_read_d = issue_read_q;
     issue_num_d = issue_num_q;
     issue_chain_d = issue_chain_q;
@@ -276,8 +278,17 @@ module tn_prp_list
     issue_chain_q <= issue_chain_d;
   end
 
+  // tn_hif takes the request length into its read credits, so it has a reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hrd_len_q <= '0;
+    end else begin
+      hrd_len_q <= hrd_d.len;
+    end
+  end
+
   assign hrd_valid_o = (walk_state_q == W_ISSUE);
-  assign hrd_o = hrd_q;
+  assign hrd_o = '{addr: hrd_q.addr, len: hrd_len_q, ctx: hrd_q.ctx};
 
   // ------------------------------------------------------------------
   // List beats

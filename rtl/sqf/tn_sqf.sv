@@ -173,9 +173,13 @@ module tn_sqf
           ctx: rctx_t'(rsp_fidx)
       };
 
+  // The length goes into the read credits of tn_hif, so its storage has a reset
+  localparam hrd_req_t READ_LEN_MASK = '{len: '1, default: '0};
+
   tn_fifo #(
-      .WIDTH($bits(hrd_req_t)),
-      .DEPTH(ENTRIES)
+      .WIDTH     ($bits(hrd_req_t)),
+      .DEPTH     (ENTRIES),
+      .RESET_MASK(READ_LEN_MASK)
   ) u_rd_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

@@ -22,7 +22,7 @@ NETLIST = $(RESULTS)/1_2_yosys.v
 STDCELL_V = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 port_msb = $$(sed -n 's/^ *[a-z]*put \[\([0-9]*\):0\] $(1);/\1/p' $(NETLIST))
 
-.PHONY: synth sta pnr gl_reset_check gl_test gl_cells clean
+.PHONY: synth sta pnr gl_reset_check gl_test gl_cells gl_reset_cells clean
 
 # Full-size netlist, its slow-corner timing and its reset from unknown state
 synth:
@@ -80,6 +80,7 @@ GL_DEFINES =
 gl_test: GL_CELLS = $(BUILD)/gl/cells
 gl_test: GL_DEFINES = -DGL_MACRO_INIT="1'b$(GL_FLOP_INIT)"
 gl_test: gl_cells
+gl_reset_check: gl_reset_cells
 
 gl_cells:
 	mkdir -p $(BUILD)/gl/cells
@@ -90,9 +91,15 @@ gl_cells:
 	cd $(BUILD)/gl/cells && test "$$(grep -c '^primitive altos_dff ' *.v)" = \
 	  "$$(grep -c "^.initial q = 1'b$(GL_FLOP_INIT);" *.v)"
 
+# gl_reset_check also looks at every flop with reset and every clock-gate
+# enable, which the netlist names, so their list is made from it.
+gl_reset_cells:
+	mkdir -p $(BUILD)/gl
+	python3 $(SYN_DIR)/gl_reset_cells.py $(NETLIST) $(BUILD)/gl/gl_reset_cells.svh
+
 $(GL_TESTS):
 	mkdir -p $(BUILD)/gl
-	iverilog -g2012 -o $(BUILD)/gl/$@.vvp -s $@ -I$(SYN_DIR) \
+	iverilog -g2012 -o $(BUILD)/gl/$@.vvp -s $@ -I$(SYN_DIR) -I$(BUILD)/gl \
 	  -DBE_DESC_MSB=$(call port_msb,be_desc_o) -DBE_RSP_MSB=$(call port_msb,be_rsp_i) \
 	  -DBE_CANCEL_MSB=$(call port_msb,be_cancel_o) $(GL_DEFINES) $(SYN_DIR)/$@.sv $(NETLIST) \
 	  $(SYN_DIR)/models/*.v $(GL_CELLS)/*RVT*.v $(STDCELL_V)/empty.v

@@ -91,8 +91,12 @@ module gl_reset_check;
     return count;
   endfunction
 
+  // Flops with reset and clock-gate enables of the netlist, listed by the Makefile
+  `include "gl_reset_cells.svh"
+
   int control_failures = 0;
   int data_unknown = 0;
+  int cells_unknown = 0;
 
   initial begin
     repeat (RESET_CYCLES) @(posedge clk_i);
@@ -109,13 +113,16 @@ module gl_reset_check;
       end
       if (cycle == CHECK_CYCLES - 1) begin
         data_unknown = count_unknown(data);
+        check_reset_cells(cells_unknown);
       end
     end
 
     $display("control outputs: %0d cycles of %0d with an unknown bit", control_failures,
              CHECK_CYCLES);
     $display("data outputs: %0d unknown bits after %0d cycles", data_unknown, CHECK_CYCLES);
-    if (control_failures == 0) begin
+    $display("flops with reset and clock-gate enables: %0d of %0d unknown after %0d cycles",
+             cells_unknown, RESET_CELLS, CHECK_CYCLES);
+    if (control_failures == 0 && cells_unknown == 0) begin
       $display("PASS gl_reset_check");
     end else begin
       $display("FAIL gl_reset_check");

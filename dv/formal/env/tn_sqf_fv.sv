@@ -357,6 +357,9 @@ module tn_sqf_fv
 
   // Every fetch entry waits in exactly one place: the reserve register, our
   // reserve queue, the read FIFO or our read queue
+  // The read FIFO keeps the length in its storage bits with a reset
+  localparam hrd_req_t FIFO_LEN_BITS = '{len: '1, default: '0};
+
   hrd_req_t [RD_SLOTS-1:0] fifo_word;
   logic [RD_SLOTS-1:0] fifo_held;
   num_t fifo_rptr, fifo_count;
@@ -373,7 +376,8 @@ module tn_sqf_fv
     fifo_rptr  = num_t'(u_sqf.u_rd_fifo.rptr_q);
     fifo_count = num_t'(u_sqf.u_rd_fifo.count_q);
     for (int unsigned k = 0; k < RD_SLOTS; k++) begin
-      fifo_word[k] = u_sqf.u_rd_fifo.mem_q[k];
+      fifo_word[k] = (u_sqf.u_rd_fifo.mem_q[k] & ~FIFO_LEN_BITS)
+          | (u_sqf.u_rd_fifo.mem_reset_q[k] & FIFO_LEN_BITS);
       fifo_held[k] = 4'(num_t'(k) - fifo_rptr) < 4'(fifo_count) || fifo_count == 5'd16;
     end
 

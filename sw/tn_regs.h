@@ -145,6 +145,7 @@
 #define TN_EVT_RESET_QUIET TN_BIT(7)
 #define TN_EVT_SHUTDOWN_QUIET TN_BIT(8)
 #define TN_EVT_ABORT_DONE TN_BIT(9)
+#define TN_EVT_MB_REFUSED TN_BIT(10)
 
 /* DBERR_INFO */
 #define TN_DBERR_VALUE_SHIFT 0
@@ -256,6 +257,7 @@
 #define TN_CPL_DW0 0x0824u
 #define TN_CPL_CTRL 0x0828u
 #define TN_XFER_TOTAL 0x082Cu
+#define TN_MB_REFUSE 0x0830u
 #define TN_MB_SQE(i) (0x0840u + 4u * (i))
 
 #define TN_MB_TAG_MASK 0x000003FFu
@@ -283,6 +285,16 @@
 #define TN_CPL_CTRL_TAG_MASK 0x000003FFu
 #define TN_CPL_CTRL_STATUS_SHIFT 17
 #define TN_CPL_CTRL_STATUS_MASK 0xFFFE0000u
+
+#define TN_MB_REFUSE_TAG_SHIFT 0
+#define TN_MB_REFUSE_TAG_MASK 0x000003FFu
+#define TN_MB_REFUSE_REQ_SHIFT 12
+#define TN_MB_REFUSE_REQ_MASK 0x00003000u
+#define TN_MB_REFUSE_REQ_XFER 1u
+#define TN_MB_REFUSE_REQ_CPL 2u
+#define TN_MB_REFUSE_REQ_HOLD 3u
+#define TN_MB_REFUSE_MORE TN_BIT(30)
+#define TN_MB_REFUSE_VALID TN_BIT(31)
 
 /* Queue tables, field f of queue q */
 #define TN_QT_SQ(q, f) (0x4000u + 0x20u * (q) + 4u * (f))

@@ -54,8 +54,9 @@ EVT_STATUS bits: 0 invalid doorbell, 1 admin command queued in the mailbox,
 2 firmware transfer done, 3 SQE read error, 4 host write error, 5 stray AXI
 response, 6 controller enabled, 7 reset or FLR quiet (waiting for the
 acknowledge), 8 shutdown quiet (waiting for the acknowledge), 9 Abort slot
-closed. Bits 3 and 4 also set CSTS.CFS. An event arriving in the same cycle
-as a write that clears its bit leaves the bit set. For bit 0 that event
+closed, 10 mailbox request refused for a tag that firmware does not own
+(see Tag ownership). Bits 3 and 4 also set CSTS.CFS. An event arriving in
+the same cycle as a write that clears its bit leaves the bit set. For bit 0 that event
 counts as the first after the clear, so DBERR_INFO names its doorbell even
 when the bit was already set by an older one.
 
@@ -188,6 +189,10 @@ Offset     Name          Access  Fields
                                  layout. Writing queues the completion request.
 0x82C      XFER_TOTAL    RW      Whole data length of the command in bytes
                                  [21:0]. Reset 0.
+0x830      MB_REFUSE     W1C     Tag [9:0], request [13:12] (1 XFER_CTRL,
+                                 2 CPL_CTRL, 3 MB_HOLD), more [30], valid
+                                 [31] of the first refusal for a tag not
+                                 owned. Writing 1 to [31] clears it. Reset 0.
 0x840+4i   SQE i         RO      Dword i (0 to 15) of the SQE of tag MB_SEL
 =========  ============  ======  ===============================================
 
@@ -210,8 +215,9 @@ completion request is held until every transfer of its tag is done, then
 completes the command like any other (same CQE path, same ordering). A
 held tag (MB_HOLD) does not count as in flight for idle and shutdown.
 
-MB_HOLD, XFER_CTRL and CPL_CTRL take admin tags (0 to 15) only. A write that
-names another tag is answered with PSLVERR and has no effect. A write to
+MB_HOLD, XFER_CTRL and CPL_CTRL take only a tag that firmware owns, as
+given below. A write that names another tag is answered with PSLVERR and
+has no effect on the command, the transfers or the marks. A write to
 XFER_CTRL is also refused that way when the length is 0, above 4096 or not a
 multiple of 4, when XFER_OFFSET modulo 4096 plus the length is above 4096,
 or when four transfers are outstanding. A transfer is outstanding from its
@@ -221,6 +227,74 @@ completion requests are already queued. An accepted CPL_CTRL write also
 clears the tag's MB_HOLD mark. Writes to a read-only mailbox register, the
 SQE window included, are ignored, and reads of a write-only one return zero,
 both without PSLVERR.
+
+Tag ownership
+~~~~~~~~~~~~~
+
+Firmware owns an admin tag from the MB_POP read that hands it out (a read
+with valid set) until the accepted CPL_CTRL write for it. Firmware does not
+own a tag that was never popped, one whose CPL_CTRL write was accepted, or
+one that it popped before a controller clear or ``rst_ni``. The controller
+clear, which ends every controller reset and FLR, and ``rst_ni`` release
+every owned tag. A tag above the admin range (0 to 15, or 0 to 3 in a
+``TN_SMALL`` build) is never owned. MB_STATUS does not show ownership.
+
+We refuse a write to XFER_CTRL, CPL_CTRL or MB_HOLD whose tag is not owned,
+with hold 1 or 0 for MB_HOLD, because after a reset the command context of
+such a tag is stale and may belong to another tenant. The write is answered
+with PSLVERR. A refused transfer moves no data, takes no place in the order
+of done events and gets no done event. A refused completion writes no CQE
+and does not change MB_HOLD marks. A refused MB_HOLD write changes no mark.
+
+Every write refused for its tag sets EVT_STATUS bit 10 and is recorded in
+MB_REFUSE, whatever else is wrong with it. A write refused only for its
+length, its offset or a full queue is neither recorded nor an event. When
+MB_REFUSE valid is 0, a refusal writes the tag (bits [9:0] of the written
+value), the request code and valid 1. When valid is already 1, a refusal
+sets only more. A write with bit 31 set clears the whole register, and a
+write with bit 31 clear is ignored. Both are answered without PSLVERR.
+MB_REFUSE is cleared by ``rst_ni`` only, and is kept through a controller
+reset or FLR like EVT_STATUS. For example, after a pin reset a write of
+0x0000_0003 to CPL_CTRL is refused, EVT_STATUS bit 10 is set and MB_REFUSE
+reads 0x8000_2003.
+
+Mailbox requests that meet
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The mailbox takes one register access at a time, in APB order, so two
+mailbox registers are never accessed in the same cycle.
+
+===============================  =============================================
+Requests                         Outcome
+===============================  =============================================
+MB_POP read and a request for    The request is accepted if its APB transfer
+the tag it hands out             starts after the PREADY of the read, even in
+                                 the next cycle, and refused if it ended
+                                 before the read started.
+Accepted CPL_CTRL write and a    The later request is refused, even in the
+later request for its tag        next APB transfer. A transfer accepted
+                                 before the CPL_CTRL write still runs, and
+                                 the completion waits for it.
+Controller clear and a request   A request that the mailbox takes in the cycle
+                                 of the clear or later is refused and
+                                 recorded. One taken before the clear is
+                                 checked against the tags owned then. If it
+                                 is accepted after the reset began, it is
+                                 never started, because dispatch and
+                                 completions stay stopped until the clear,
+                                 and the clear drops it. It moves nothing
+                                 and completes nothing. Every request in the
+                                 cycles just before the clear is of this
+                                 kind, because the clear follows the CTL_ACK
+                                 write that acknowledges the reset.
+``rst_ni`` and a request         Nothing is owned when ``rst_ni`` rises, so
+                                 every request is refused until its tag has
+                                 been popped again.
+Refusal and a write to           They are separate APB transfers and take
+MB_REFUSE                        effect in APB order. A write with bit 31 set
+                                 clears the refusals before it, and a refusal
+                                 after it is recorded as the first.
+===============================  =============================================
 
 Queue tables
 ~~~~~~~~~~~~

@@ -107,7 +107,8 @@ AQA, ASQ, ACQ                  0              0              Kept
 Queues (admin and I/O)         Deleted        Deleted        Deleted
 Commands in flight, parked     Dropped        Dropped        Dropped
 completions, mailbox, pending
-transfers, held tags
+transfers, held tags, owned
+tags
 Doorbell events not yet        Dropped        Dropped        Dropped
 applied
 MSI-X mask bits                All masked     All masked     Kept
@@ -119,7 +120,8 @@ Abort slots                    Idle           Idle           Idle
 Namespace table                Inactive       Inactive       Kept
 Firmware globals (0x000 to     Reset values   Kept           Kept
 0x0FF), VEC_CD
-EVT_STATUS, DBERR_INFO         0              Kept           Kept
+EVT_STATUS, DBERR_INFO,        0              Kept           Kept
+MB_REFUSE
 =============================  =============  =============  =================
 
 An Abort slot made idle by a reset reads 0 in ABORT_CTRL. Its ABORT_ID

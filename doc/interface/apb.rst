@@ -277,7 +277,9 @@ later request for its tag        next APB transfer. A transfer accepted
                                  the completion waits for it.
 Controller clear and a request   A request that the mailbox takes in the cycle
                                  of the clear or later is refused and
-                                 recorded. One taken before the clear is
+                                 recorded, and an MB_POP read taken in that
+                                 cycle reads valid 0 and removes nothing.
+                                 A request taken before the clear is
                                  checked against the tags owned then. If it
                                  is accepted after the reset began, it is
                                  never started, because dispatch and

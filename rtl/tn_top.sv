@@ -286,7 +286,7 @@ module tn_top
   logic sqf_idle, cmd_idle, prp_idle, dma_idle, hif_idle, cq_idle, irq_idle;
   logic inst_idle;
   logic evt_sqe_rd_err, evt_host_wr_err, evt_stray;
-  logic evt_admin_cmd, evt_xfer_done;
+  logic evt_admin_cmd, evt_xfer_done, evt_mb_refused;
   logic evt_enabled, evt_reset_quiet, evt_shutdown_quiet, evt_abort_done;
 
   // ------------------------------------------------------------------
@@ -365,6 +365,7 @@ module tn_top
   );
 
   assign fw_evt = '{
+          mb_refused: evt_mb_refused,
           abort_done: evt_abort_done,
           shutdown_quiet: evt_shutdown_quiet,
           reset_quiet: evt_reset_quiet,
@@ -653,7 +654,8 @@ module tn_top
       .rb_rsp_valid_o   (cmd_rb_rsp_valid),
       .rb_rsp_o         (cmd_rb_rsp),
       .evt_admin_cmd_o  (evt_admin_cmd),
-      .evt_xfer_done_o  (evt_xfer_done)
+      .evt_xfer_done_o  (evt_xfer_done),
+      .evt_mb_refused_o (evt_mb_refused)
   );
 
   // ------------------------------------------------------------------

@@ -336,16 +336,38 @@ with PSLVERR, are given in the APB register map. These rules are ours:
   it, whatever dispatch is doing, and also while a controller reset or FLR
   drains. An assertion in the mailbox checks that no access is held longer.
 * The namespace table is cleared by ``rst_ni`` and by FLR, not by a
-  controller reset. Everything else here is cleared by the controller clear.
+  controller reset. MB_REFUSE is cleared by ``rst_ni`` only. Everything
+  else here is cleared by the controller clear.
 * The clear does not drop a register access. An access taken before the
   clear or in its cycle is ordered before it, so what it changed in the
   mailbox is then cleared like the rest, and it is answered in the cycle
   after the clear if it has not been answered yet. A window read whose word
-  has not come from the RAM by the clear reads zero. For example, an MB_POP
-  read taken in the clear cycle returns the popped tag, whose command the
-  clear then drops.
+  has not come from the RAM by the clear reads zero. An access taken in the
+  clear cycle sees no owned tag, so XFER_CTRL, CPL_CTRL and MB_HOLD are
+  refused then, and MB_POP reads valid 0 and pops nothing.
   ``cmd_mbox_answer`` proves at every depth that each access is answered
   once, by its fourth cycle, with the clear free in any cycle.
+
+Tag ownership
+^^^^^^^^^^^^^
+
+We keep one flop per admin tag (16, or 4 under ``TN_SMALL``) for the tags
+firmware owns. A valid MB_POP read sets the tag's flop, an accepted
+CPL_CTRL write clears it, and ``rst_ni`` and the controller clear clear
+them all. XFER_CTRL, CPL_CTRL and MB_HOLD look up the flop of the tag in
+the written word, which is a 16-to-1 mux beside the existing length and
+queue checks, so the answer is still registered one cycle after the access.
+The command context RAM is not cleared by a reset. Without the lookup, a
+transfer request for a tag that firmware popped before a pin reset would
+move data from that tag's stale SQE, which can belong to another tenant.
+
+A refused request sets MB_REFUSE if it is empty (or its more bit if not)
+and pulses ``evt_refused_o`` one cycle later, which tn_regs turns into
+EVT_STATUS bit 10. Both are registered, so the refusal adds no logic after
+the register bus answer. Assertions check that the MB_HOLD marks are a
+subset of the owned tags, and, against a separate record of the tags from
+their pop until their completion leaves the mailbox, that no transfer or
+completion leaves for any other tag.
 
 Memories
 ^^^^^^^^

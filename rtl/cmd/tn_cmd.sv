@@ -79,7 +79,8 @@ module tn_cmd
     output logic                          rb_rsp_valid_o,
     output rb_rsp_t                       rb_rsp_o,
     output logic                          evt_admin_cmd_o,
-    output logic                          evt_xfer_done_o
+    output logic                          evt_xfer_done_o,
+    output logic                          evt_mb_refused_o
 );
 
   `include "tn_assert.svh"
@@ -297,6 +298,7 @@ module tn_cmd
       .xd_b_ready_o   (xd_disp_ready),
       .xd_b_i         (xd_disp),
       .evt_xfer_done_o(evt_xfer_done_o),
+      .evt_refused_o  (evt_mb_refused_o),
       .cpl_valid_o    (mbox_cpl_valid),
       .cpl_ready_i    (mbox_cpl_ready),
       .cpl_o          (mbox_cpl),

@@ -4,6 +4,8 @@
 // pops them. Firmware reads the SQE through a window onto the context RAM,
 // queues transfer requests that dispatch runs like one-chunk commands, and
 // queues a completion that is held until every transfer of its tag is done.
+// We only take transfer, completion and hold requests for a tag firmware owns
+// (popped and not yet completed), so a stale context is never used after a reset.
 module tn_cmd_mbox
   import tn_pkg::*;
   import tn_cmd_pkg::*;
@@ -43,6 +45,7 @@ module tn_cmd_mbox
     output logic                    xd_b_ready_o,
     input  xfer_done_t              xd_b_i,
     output logic                    evt_xfer_done_o,
+    output logic                    evt_refused_o,
     // Firmware completions
     output logic                    cpl_valid_o,
     input  logic                    cpl_ready_i,
@@ -68,6 +71,7 @@ module tn_cmd_mbox
   localparam logic [15:0] A_CPL_DW0 = 16'h0824;
   localparam logic [15:0] A_CPL_CTRL = 16'h0828;
   localparam logic [15:0] A_XFER_TOTAL = 16'h082c;
+  localparam logic [15:0] A_MB_REFUSE = 16'h0830;
 
   typedef struct packed {
     tag_t        tag;
@@ -79,6 +83,20 @@ module tn_cmd_mbox
     tag_t tag;
     logic error;
   } done_ent_t;
+
+  typedef enum logic [1:0] {
+    REFUSE_NONE = 2'd0,
+    REFUSE_XFER = 2'd1,
+    REFUSE_CPL  = 2'd2,
+    REFUSE_HOLD = 2'd3
+  } refuse_req_e;
+
+  typedef struct packed {
+    logic        valid;
+    logic        more;
+    refuse_req_e req;
+    tag_t        tag;
+  } refuse_t;
 
   ns_ent_t ns_q[NUM_NS];
 
@@ -106,6 +124,11 @@ module tn_cmd_mbox
   xlen_t xfer_total_q;
   logic [31:0] dw0_q;
   logic [ADMIN_TAGS-1:0] held_q;
+  logic [ADMIN_TAGS-1:0] owned_q;
+  logic tag_owned;
+  refuse_req_e refuse_req;
+  refuse_t refuse_q;
+  logic evt_refused_q;
   logic [XCNT_W-1:0] xfer_out_q;
   logic [XCNT_W-1:0] tag_xfers_q[ADMIN_TAGS];
 
@@ -157,7 +180,12 @@ module tn_cmd_mbox
 
   assign ctrl_tag = wdata[TAG_W-1:0];
   assign ctrl_len = wdata[25:13];
-  assign ctrl_ok = (ctrl_tag < TAG_W'(ADMIN_TAGS)) && (ctrl_len != '0)
+
+  // Nothing is owned in the clear cycle, because the clear drops whatever
+  // an access would queue in it.
+  assign tag_owned = (ctrl_tag < TAG_W'(ADMIN_TAGS)) && owned_q[ctrl_tag[ADMIN_IDX_W-1:0]] && !clr_i;
+
+  assign ctrl_ok = tag_owned && (ctrl_len != '0)
       && (ctrl_len <= seglen_t'(PAGE_BYTES)) && (ctrl_len[1:0] == '0)
       && (({1'b0, xfer_offset_q[PAGE_SHIFT-1:0]} + ctrl_len) <= seglen_t'(PAGE_BYTES))
       && (xfer_out_q != XCNT_W'(XFER_MAX));
@@ -170,6 +198,7 @@ module tn_cmd_mbox
     fc_push = 1'b0;
     mbq_pop = 1'b0;
     xd_pop = 1'b0;
+    refuse_req = REFUSE_NONE;
     if (in_ns) begin
       case (addr[3:2])
         2'd0: rdata = ns_q[ns_index].size[31:0];
@@ -181,12 +210,16 @@ module tn_cmd_mbox
       immediate = write;
     end else begin
       case (addr)
+        // A tag popped in the clear cycle would be dropped unowned, so none is
         A_MB_POP: begin
-          rdata   = {mbq_valid, 21'd0, mbq_tag};
-          mbq_pop = !write && mbq_valid;
+          rdata   = {mbq_valid && !clr_i, 21'd0, mbq_tag};
+          mbq_pop = !write && mbq_valid && !clr_i;
         end
         A_MB_SEL: rdata = {22'd0, sel_q};
-        A_MB_HOLD: err = write && (ctrl_tag >= TAG_W'(ADMIN_TAGS));
+        A_MB_HOLD: begin
+          err = write && !tag_owned;
+          refuse_req = err ? REFUSE_HOLD : REFUSE_NONE;
+        end
         A_MB_STATUS: begin
           rdata = {xfer_out_q == XCNT_W'(XFER_MAX), 4'd0, held_count_o, 5'd0, 11'(mbq_count)};
         end
@@ -196,6 +229,7 @@ module tn_cmd_mbox
         A_XFER_CTRL: begin
           xr_push = write && ctrl_ok;
           err = write && !ctrl_ok;
+          refuse_req = (write && !tag_owned) ? REFUSE_XFER : REFUSE_NONE;
         end
         A_XFER_DONE: begin
           rdata  = {xd_valid, xd_head.error, 20'd0, xd_head.tag};
@@ -204,9 +238,12 @@ module tn_cmd_mbox
         A_CPL_DW0: rdata = dw0_q;
         A_XFER_TOTAL: rdata = {10'd0, xfer_total_q};
         A_CPL_CTRL: begin
-          fc_push = write && (ctrl_tag < TAG_W'(ADMIN_TAGS)) && fc_in_ready;
+          fc_push = write && tag_owned && fc_in_ready;
           err = write && !fc_push;
+          refuse_req = (write && !tag_owned) ? REFUSE_CPL : REFUSE_NONE;
         end
+        A_MB_REFUSE:
+        rdata = {refuse_q.valid, refuse_q.more, 16'd0, refuse_q.req, 2'd0, refuse_q.tag};
         default: err = 1'b1;
       endcase
     end
@@ -319,7 +356,7 @@ module tn_cmd_mbox
       case (addr)
         A_MB_SEL: sel_q <= wdata[TAG_W-1:0];
         A_MB_HOLD: begin
-          if (ctrl_tag < TAG_W'(ADMIN_TAGS)) begin
+          if (tag_owned) begin
             held_q[ctrl_tag[ADMIN_IDX_W-1:0]] <= wdata[31];
           end
         end
@@ -337,6 +374,43 @@ module tn_cmd_mbox
       endcase
     end
   end
+
+  // Tags owned by firmware, from the pop until the accepted completion
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owned_q <= '0;
+    end else if (clr_i) begin
+      owned_q <= '0;
+    end else if (access) begin
+      if (mbq_pop) begin
+        owned_q[mbq_tag[ADMIN_IDX_W-1:0]] <= 1'b1;
+      end
+      if (fc_push) begin
+        owned_q[ctrl_tag[ADMIN_IDX_W-1:0]] <= 1'b0;
+      end
+    end
+  end
+
+  // Refusal record, kept over the clear like the event bits
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refuse_q      <= '0;
+      evt_refused_q <= 1'b0;
+    end else begin
+      evt_refused_q <= access && (refuse_req != REFUSE_NONE);
+      if (access && (refuse_req != REFUSE_NONE)) begin
+        if (refuse_q.valid) begin
+          refuse_q.more <= 1'b1;
+        end else begin
+          refuse_q <= '{valid: 1'b1, more: 1'b0, req: refuse_req, tag: ctrl_tag};
+        end
+      end else if (access && write && (addr == A_MB_REFUSE) && wdata[31]) begin
+        refuse_q <= '0;
+      end
+    end
+  end
+
+  assign evt_refused_o = evt_refused_q;
 
   always_comb begin
     held_count_o = '0;
@@ -543,5 +617,45 @@ module tn_cmd_mbox
              && $past(busy_q, 4)), clk_i, rst_ni)
   `TN_ASSERT_IMPL(MboxDoneExpected, xd_push, tag_xfers_q[xd_in.tag[ADMIN_IDX_W-1:0]] != '0, clk_i,
                   rst_ni)
+  `TN_ASSERT_IMPL(MboxPopAdminTag, access && mbq_pop, mbq_tag < TAG_W'(ADMIN_TAGS), clk_i, rst_ni)
+  `TN_ASSERT(MboxHoldOwned, (held_q & ~owned_q) == '0, clk_i, rst_ni)
+  `TN_ASSERT_IMPL(MboxPushOwned, access && (xr_push || fc_push), tag_owned, clk_i, rst_ni)
+  `TN_ASSERT_IMPL(MboxRefuseUnowned, access && (refuse_req != REFUSE_NONE), err && !tag_owned,
+                  clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // Tags with a command in firmware hands, from the pop until its completion
+  // leaves the mailbox. Transfers may still leave after the CPL_CTRL write.
+  logic [ADMIN_TAGS-1:0] live_q;
+  logic cpl_leaves;
+
+  assign cpl_leaves = cpl_valid_o && cpl_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= '0;
+    end else if (clr_i) begin
+      live_q <= '0;
+    end else begin
+      if (cpl_leaves) begin
+        live_q[cpl_q.tag[ADMIN_IDX_W-1:0]] <= 1'b0;
+      end
+      if (access && mbq_pop) begin
+        live_q[mbq_tag[ADMIN_IDX_W-1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  // Nothing leaves for a tag that firmware does not hold
+  `TN_ASSERT(MboxOwnedLive, (owned_q & ~live_q) == '0, clk_i, rst_ni)
+  `TN_ASSERT_IMPL(MboxXferLive, xr_valid_o && xr_ready_i,
+                  (xr_o.tag < TAG_W'(ADMIN_TAGS)) && live_q[xr_o.tag[ADMIN_IDX_W-1:0]], clk_i,
+                  rst_ni)
+  `TN_ASSERT_IMPL(MboxCplLive, cpl_leaves,
+                  (cpl_q.tag < TAG_W'(ADMIN_TAGS)) && live_q[cpl_q.tag[ADMIN_IDX_W-1:0]], clk_i,
+                  rst_ni)
+  `TN_ASSERT_IMPL(MboxPopNotLive, access && mbq_pop, !live_q[mbq_tag[ADMIN_IDX_W-1:0]], clk_i,
+                  rst_ni)
+`endif
 
 endmodule

@@ -267,6 +267,7 @@ package tn_pkg;
 
   // One bit per event source, each a one-cycle pulse
   typedef struct packed {
+    logic mb_refused;
     logic abort_done;
     logic shutdown_quiet;
     logic reset_quiet;

@@ -39,7 +39,7 @@ module tn_mbox_answer_chk
   assign addr = 16'(rb_req_i.addr);
   assign window = (addr[15:6] == 10'h021);
   assign write_only = (addr == 16'h0808) || (addr == 16'h081c) || (addr == 16'h0828);
-  assign mapped = (addr[15:8] == 8'h08) && (addr[1:0] == 2'b00) && (addr[7:0] <= 8'h2c);
+  assign mapped = (addr[15:8] == 8'h08) && (addr[1:0] == 2'b00) && (addr[7:0] <= 8'h30);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

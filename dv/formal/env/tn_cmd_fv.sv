@@ -75,7 +75,7 @@ module tn_cmd_fv
   logic [TAG_W:0] held_count;
   logic rb_ready, rb_rsp_valid;
   rb_rsp_t rb_rsp;
-  logic evt_admin_cmd, evt_xfer_done;
+  logic evt_admin_cmd, evt_xfer_done, evt_mb_refused;
 
   prp_chunk_t prpc;
   dma_evt_t devt;
@@ -147,7 +147,8 @@ module tn_cmd_fv
       .rb_rsp_valid_o   (rb_rsp_valid),
       .rb_rsp_o         (rb_rsp),
       .evt_admin_cmd_o  (evt_admin_cmd),
-      .evt_xfer_done_o  (evt_xfer_done)
+      .evt_xfer_done_o  (evt_xfer_done),
+      .evt_mb_refused_o (evt_mb_refused)
   );
 
   // Tag channels, with the cpl rule ours and the others assumed

@@ -32,7 +32,7 @@ module tn_mbox_fv
   tag_t sqe_rd_tag;
   logic xr_valid;
   xfer_req_t xr;
-  logic xd_a_ready, xd_b_ready, evt_xfer_done;
+  logic xd_a_ready, xd_b_ready, evt_xfer_done, evt_refused;
   logic cpl_valid;
   cpl_src_t cpl;
   logic [TAG_W:0] held_count;
@@ -80,6 +80,7 @@ module tn_mbox_fv
       .xd_b_ready_o   (xd_b_ready),
       .xd_b_i         (xd_b_i),
       .evt_xfer_done_o(evt_xfer_done),
+      .evt_refused_o  (evt_refused),
       .cpl_valid_o    (cpl_valid),
       .cpl_ready_i    (cpl_ready_i),
       .cpl_o          (cpl),

@@ -33,6 +33,7 @@ constexpr uint32_t F_VEC_CD = 0x200, F_NS = 0x400;
 constexpr uint32_t F_MB_POP = 0x800, F_MB_SEL = 0x804, F_MB_HOLD = 0x808, F_MB_STATUS = 0x80c;
 constexpr uint32_t F_XFER_ADDR_LO = 0x810, F_XFER_ADDR_HI = 0x814, F_XFER_OFFSET = 0x818, F_XFER_CTRL = 0x81c;
 constexpr uint32_t F_XFER_DONE = 0x820, F_CPL_DW0 = 0x824, F_CPL_CTRL = 0x828, F_XFER_TOTAL = 0x82c;
+constexpr uint32_t F_MB_REFUSE = 0x830;
 constexpr uint32_t F_SQE = 0x840;
 inline uint32_t f_abort_ctrl(unsigned n) { return 0x110 + 16 * n; }
 inline uint32_t f_abort_id(unsigned n) { return 0x114 + 16 * n; }
@@ -51,6 +52,7 @@ enum EvtBit {
   EV_RESET_QUIET,
   EV_SHUTDOWN_QUIET,
   EV_ABORT_CLOSED,
+  EV_MB_REFUSED,
   EV_COUNT
 };
 
@@ -165,6 +167,7 @@ class Env {
   unsigned fw_epoch = 0;
   bool fw_stopped = false;
   bool xfer_errors_ok = false;  // host reads stopped, so transfers may fail
+  bool mb_refusals_ok = false;  // the test sends mailbox requests for tags it does not own
 
   // Figures
   uint64_t unit_on[NUM_UNITS]{}, clock_cycles = 0, clock_stopped_cycles = 0;
@@ -804,6 +807,11 @@ class Env {
         continue;
       }
       if (s & 1u << EV_INV_DB) dberr_info.push_back(co_await apb.read(F_DBERR_INFO));
+      if ((s & 1u << EV_MB_REFUSED) && !mb_refusals_ok) {
+        uint32_t r = co_await apb.read(F_MB_REFUSE);
+        fail("mailbox request refused for a tag firmware does not own, MB_REFUSE %08x", r);
+        co_await apb.write(F_MB_REFUSE, 1u << 31);
+      }
       co_await apb.write(F_EVT_STATUS, s);
       for (unsigned b = 0; b < EV_COUNT; b++)
         if ((s >> b) & 1) evt_count[b]++;

@@ -248,15 +248,16 @@ and does not change MB_HOLD marks. A refused MB_HOLD write changes no mark.
 
 Every write refused for its tag sets EVT_STATUS bit 10 and is recorded in
 MB_REFUSE, whatever else is wrong with it. A write refused only for its
-length, its offset or a full queue is neither recorded nor an event. When
-MB_REFUSE valid is 0, a refusal writes the tag (bits [9:0] of the written
-value), the request code and valid 1. When valid is already 1, a refusal
-sets only more. A write with bit 31 set clears the whole register, and a
-write with bit 31 clear is ignored. Both are answered without PSLVERR.
-MB_REFUSE is cleared by ``rst_ni`` only, and is kept through a controller
-reset or FLR like EVT_STATUS. For example, after a pin reset a write of
-0x0000_0003 to CPL_CTRL is refused, EVT_STATUS bit 10 is set and MB_REFUSE
-reads 0x8000_2003.
+length, its offset or a full queue is neither recorded nor an event. Bit 10
+and MB_REFUSE show the refusal to an APB read that starts after the refused
+write's PREADY. When MB_REFUSE valid is 0, a refusal writes the tag (bits
+[9:0] of the written value), the request code and valid 1. When valid is
+already 1, a refusal sets only more. A write with bit 31 set clears the
+whole register, and a write with bit 31 clear is ignored. Both are answered
+without PSLVERR. MB_REFUSE is cleared by ``rst_ni`` only, and is kept
+through a controller reset or FLR like EVT_STATUS. For example, after a pin
+reset a write of 0x0000_0003 to CPL_CTRL is refused, EVT_STATUS bit 10 is
+set and MB_REFUSE reads 0x8000_2003.
 
 Mailbox requests that meet
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

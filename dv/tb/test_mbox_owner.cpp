@@ -176,6 +176,44 @@ TB_TEST(mbox_unowned_tags) {
   TB_CHECK(mb == 0, "MB_STATUS reads %08x after the controller reset", mb);
   co_await clear_refusals(env);
 
+  // Taken while the reset waits for its acknowledge, then dropped by the
+  // clear. The request right behind CTL_ACK finds the tag released.
+  auto f = log_page_cmd(env, 4096);
+  env.submit(0, f);
+  int late = co_await pop_tag(env);
+  if (late < 0) co_return;
+  env.fw_auto_ack_reset = false;
+  uint64_t quiet = env.evt_count[EV_RESET_QUIET];
+  uint32_t cc = co_await env.bar.read(R_CC);
+  co_await env.bar.write(R_CC, cc & ~1u);
+  co_await until([&env, quiet] { return env.evt_count[EV_RESET_QUIET] > quiet; });
+  writes = host_writes;
+  TB_CHECK(!co_await request_page(env, late, 0, 4096), "tag %d refused before the acknowledge", late);
+  auto ack = env.apb.push(true, F_CTL_ACK, 1);
+  auto behind = env.apb.push(true, F_CPL_CTRL, (uint32_t)late);
+  co_await until([b = behind.get()] { return b->done; });
+  TB_CHECK(!ack->err, "CTL_ACK answered with PSLVERR");
+  TB_CHECK(behind->err, "CPL_CTRL of tag %d right behind CTL_ACK taken", late);
+  before = co_await env.apb.read(F_MB_REFUSE);
+  TB_CHECK(before == (1u << 31 | REQ_CPL << 12 | (unsigned)late), "MB_REFUSE reads %08x after CPL_CTRL behind CTL_ACK",
+           before);
+  co_await env.apb.write(F_EVT_STATUS, 1u << EV_MB_REFUSED);
+  co_await clear_refusals(env);
+  for (;;) {
+    uint32_t csts = co_await env.bar.read(R_CSTS);
+    if (!(csts & 1)) break;
+    co_await cycles(20);
+  }
+  env.forget_controller_state(false);
+  env.fw_auto_ack_reset = true;
+  co_await cycles(2000);
+  TB_CHECK(host_writes == writes, "%llu host writes from a transfer taken before the clear",
+           (unsigned long long)(host_writes - writes));
+  xd = co_await env.apb.read(F_XFER_DONE);
+  TB_CHECK(!(xd >> 31), "XFER_DONE reads %08x after the clear", xd);
+  if (!co_await env.enable()) co_return;
+  if (log().failed) co_return;
+
   env.host.on_write = chained;
   co_await give_back_mailbox(env);
   co_await admin_rounds(env, 2);

@@ -223,7 +223,8 @@ multiple of 4, when XFER_OFFSET modulo 4096 plus the length is above 4096,
 or when four transfers are outstanding. A transfer is outstanding from its
 request until firmware reads its done event, and MB_STATUS bit 31 is set
 while four are. A write to CPL_CTRL is refused the same way when four
-completion requests are already queued. An accepted CPL_CTRL write also
+completion requests are already queued. The tag stays owned then, so
+firmware can write CPL_CTRL again later. An accepted CPL_CTRL write also
 clears the tag's MB_HOLD mark. Writes to a read-only mailbox register, the
 SQE window included, are ignored, and reads of a write-only one return zero,
 both without PSLVERR.
@@ -285,11 +286,14 @@ Controller clear and a request   A request that the mailbox takes in the cycle
                                  is accepted after the reset began, it is
                                  never started, because dispatch and
                                  completions stay stopped until the clear,
-                                 and the clear drops it. It moves nothing
-                                 and completes nothing. Every request in the
-                                 cycles just before the clear is of this
-                                 kind, because the clear follows the CTL_ACK
-                                 write that acknowledges the reset.
+                                 and the clear drops it. It moves nothing,
+                                 completes nothing and gets no done event,
+                                 but a transfer counts as outstanding until
+                                 the clear. The clear comes at least one
+                                 cycle before the PREADY of the CTL_ACK
+                                 write that acknowledges the reset, so every
+                                 APB transfer that starts after that write
+                                 is taken after the clear.
 ``rst_ni`` and a request         Nothing is owned when ``rst_ni`` rises, so
                                  every request is refused until its tag has
                                  been popped again.

@@ -188,7 +188,13 @@ TB_TEST(mbox_unowned_tags) {
   co_await env.bar.write(R_CC, cc & ~1u);
   co_await until([&env, quiet] { return env.evt_count[EV_RESET_QUIET] > quiet; });
   writes = host_writes;
-  TB_CHECK(!co_await request_page(env, late, 0, 4096), "tag %d refused before the acknowledge", late);
+  for (int k = 0; k < 4; k++)
+    TB_CHECK(!co_await request_page(env, late, 0, 4096), "request %d of tag %d refused before the acknowledge", k, late);
+  TB_CHECK(co_await request_page(env, late, 0, 4096), "fifth request of tag %d taken with four outstanding", late);
+  uint32_t evt = co_await env.apb.read(F_EVT_STATUS);
+  TB_CHECK(!(evt & 1u << EV_MB_REFUSED), "EVT_STATUS %08x shows a refusal for a full transfer queue", evt);
+  mb = co_await env.apb.read(F_MB_STATUS);
+  TB_CHECK(mb >> 31, "MB_STATUS reads %08x with four transfers waiting for the clear", mb);
   auto ack = env.apb.push(true, F_CTL_ACK, 1);
   auto behind = env.apb.push(true, F_CPL_CTRL, (uint32_t)late);
   co_await until([b = behind.get()] { return b->done; });
@@ -211,6 +217,8 @@ TB_TEST(mbox_unowned_tags) {
            (unsigned long long)(host_writes - writes));
   xd = co_await env.apb.read(F_XFER_DONE);
   TB_CHECK(!(xd >> 31), "XFER_DONE reads %08x after the clear", xd);
+  mb = co_await env.apb.read(F_MB_STATUS);
+  TB_CHECK(mb == 0, "MB_STATUS reads %08x after the clear", mb);
   if (!co_await env.enable()) co_return;
   if (log().failed) co_return;
 

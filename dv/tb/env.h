@@ -22,6 +22,8 @@ constexpr uint64_t MSIX_BASE = 0xfee00000ull;
 // Buffer map
 constexpr uint64_t SLOT_BASE = 0x1000000000ull;
 constexpr uint64_t FW_SCRATCH = 0x2000000000ull;
+constexpr uint64_t FW_STALE = 0x3000000000ull;  // requests that must be refused point here
+constexpr uint64_t FW_STALE_SIZE = 0x1000000ull;
 
 // BAR0 and APB offsets
 constexpr uint32_t R_CAP = 0x00, R_VS = 0x08, R_CC = 0x14, R_CSTS = 0x1c, R_AQA = 0x24, R_ASQ = 0x28, R_ACQ = 0x30;
@@ -34,6 +36,11 @@ constexpr uint32_t F_MB_POP = 0x800, F_MB_SEL = 0x804, F_MB_HOLD = 0x808, F_MB_S
 constexpr uint32_t F_XFER_ADDR_LO = 0x810, F_XFER_ADDR_HI = 0x814, F_XFER_OFFSET = 0x818, F_XFER_CTRL = 0x81c;
 constexpr uint32_t F_XFER_DONE = 0x820, F_CPL_DW0 = 0x824, F_CPL_CTRL = 0x828, F_XFER_TOTAL = 0x82c;
 constexpr uint32_t F_SQE = 0x840;
+constexpr uint32_t F_MB_REFUSE = 0x830;
+constexpr uint32_t MB_REFUSE_VALID = 1u << 31, MB_REFUSE_MORE = 1u << 30;
+inline uint32_t refuse_word(MbRequest request, unsigned tag) {
+  return MB_REFUSE_VALID | (uint32_t)request << 12 | (tag & 1023);
+}
 inline uint32_t f_abort_ctrl(unsigned n) { return 0x110 + 16 * n; }
 inline uint32_t f_abort_id(unsigned n) { return 0x114 + 16 * n; }
 inline uint32_t f_sq(unsigned q, unsigned f) { return 0x4000 + 0x20 * q + 4 * f; }
@@ -51,6 +58,7 @@ enum EvtBit {
   EV_RESET_QUIET,
   EV_SHUTDOWN_QUIET,
   EV_ABORT_CLOSED,
+  EV_MB_REFUSED,
   EV_COUNT
 };
 
@@ -166,6 +174,15 @@ class Env {
   bool fw_stopped = false;
   bool xfer_errors_ok = false;  // host reads stopped, so transfers may fail
 
+  // Mailbox requests as the APB port answered them
+  uint64_t mb_taken = 0, mb_refused = 0;
+  std::vector<uint32_t> mb_refuse_words;  // MB_REFUSE as firmware read it on each refusal event
+
+  // Firmware that also names tags it does not hold, about once in
+  // `misuse_gap` cycles on average
+  unsigned misuse_gap = 0;
+  uint64_t misuse_sent = 0, misuse_refused = 0, misuse_done_tags = 0, misuse_fresh_tags = 0;
+
   // Figures
   uint64_t unit_on[NUM_UNITS]{}, clock_cycles = 0, clock_stopped_cycles = 0;
   std::vector<uint64_t> cpl_latency;  // back-end response to CQE AW
@@ -201,6 +218,7 @@ class Env {
     host.on_rdone = [this](const HostRead& r) { on_host_rdone(r); };
     host.on_write = [this](const HostWrite& w) { on_host_write(w); };
     bar.on_write_accept = [this](const RegOp& op) { on_bar_write(op); };
+    apb.on_done = [this](const RegOp& op) { on_apb_done(op); };
     be.on_desc = [this](const BeDesc& d) { on_be_desc(d); };
     be.on_rsp = [this](const BeDesc& d, unsigned s) {
       rsp_cycle_[d.tag] = now;
@@ -276,6 +294,7 @@ class Env {
     if (check_reset_ports && in_reset && !top->rst_ni && now > 0) check_reset_outputs();
     if (!in_reset) qc.step(now);
     bool stopped = qc.clock_stopped();
+    check_stale_buffer();
     // With the instance clock stopped no transfer can complete, but the
     // peers keep their own clocks and go on driving their valids
     if (!in_reset && !stopped) {
@@ -338,6 +357,7 @@ class Env {
     drive_idle();
     for (unsigned i = 0; i < cycles_low; i++) cycle();
     forget_controller_state(true);
+    ref.mb.pin_reset();
     top->rst_ni = 1;
     in_reset = false;
     reset_end_ = now;
@@ -361,6 +381,7 @@ class Env {
     if (hard)
       for (auto& m : msix_masked) m = true;
     fw_epoch++;
+    held_tags.clear();
     tag_cmd_.clear();
     page_owner_.clear();
     read_slot_owner.clear();
@@ -680,6 +701,7 @@ class Env {
   // Bring up: firmware settings, admin queues, CC.EN and CSTS.RDY
   Task<bool> enable(unsigned asize = 32, unsigned ams = 0, unsigned iosqes = 6, unsigned iocqes = 4) {
     quiet_from = UINT64_MAX;
+    ref.mb.clear();
     ref.iosqes = iosqes;
     ref.iocqes = iocqes;
     fw_stopped = false;
@@ -804,6 +826,10 @@ class Env {
         continue;
       }
       if (s & 1u << EV_INV_DB) dberr_info.push_back(co_await apb.read(F_DBERR_INFO));
+      if (s & 1u << EV_MB_REFUSED) {
+        mb_refuse_words.push_back(co_await apb.read(F_MB_REFUSE));
+        co_await apb.write(F_MB_REFUSE, MB_REFUSE_VALID);
+      }
       co_await apb.write(F_EVT_STATUS, s);
       for (unsigned b = 0; b < EV_COUNT; b++)
         if ((s >> b) & 1) evt_count[b]++;
@@ -855,6 +881,8 @@ class Env {
     co_await until([op = op.get()] { return op->done; });
     fw_busy = false;
     if (epoch != fw_epoch) co_return false;
+    // Once a reset has been acknowledged the clear may have dropped the tag
+    if (op->err && ref.mb.unsure) co_return false;
     if (op->err) {
       fail("XFER_CTRL of tag %u offset %zu length %zu refused", tag, offset, len);
       co_return false;
@@ -874,15 +902,33 @@ class Env {
     fw_epoch++;
   }
 
+  // A completion refused while four are queued is sent again once one has
+  // gone. Firmware cannot tell that refusal from one for a tag it does not
+  // hold, so it trusts its own record of the tags it holds.
   Task<> fw_complete(unsigned tag, unsigned status, uint32_t dw0, unsigned epoch = ~0u) {
-    co_await fw_lock();
-    if (epoch != ~0u && epoch != fw_epoch) {
+    unsigned gen = reset_gen;
+    for (unsigned tries = 0;; tries++) {
+      co_await fw_lock();
+      if ((epoch != ~0u && epoch != fw_epoch) || gen != reset_gen) {
+        fw_busy = false;
+        co_return;
+      }
+      co_await apb.write(F_CPL_DW0, dw0);
+      if ((epoch != ~0u && epoch != fw_epoch) || gen != reset_gen) {
+        fw_busy = false;
+        co_return;
+      }
+      auto op = apb.push(true, F_CPL_CTRL, tag | status << 17);
+      co_await until([op = op.get()] { return op->done; });
       fw_busy = false;
-      co_return;
+      bool stale = (epoch != ~0u && epoch != fw_epoch) || gen != reset_gen;
+      if (!op->err || stale || !ref.mb.owns(tag)) co_return;
+      if (tries == 2000) {
+        fail("CPL_CTRL for held tag %u refused %u times", tag, tries + 1);
+        co_return;
+      }
+      co_await cycles(32);
     }
-    co_await apb.write(F_CPL_DW0, dw0);
-    if (epoch == ~0u || epoch == fw_epoch) co_await apb.write(F_CPL_CTRL, tag | status << 17);
-    fw_busy = false;
   }
 
   // One admin command in the mailbox
@@ -1010,9 +1056,116 @@ class Env {
     co_await fw_complete(tag, ST_OK, 0);
   }
 
+  // Misused tags: one transfer or completion request at a time for a tag
+  // firmware does not hold, between the requests of the real work
+  Task<> fw_misuse() {
+    while (misuse_gap && !log().failed) {
+      co_await cycles(urand(1, 2 * misuse_gap));
+      co_await fw_lock();
+      unsigned gen = reset_gen;
+      unsigned kind = urand(0, 4);
+      bool cpl = kind < 2, hold = kind == 4;
+      uint32_t word;
+      if (hold) {
+        word = chance(0.5) ? 1u << 31 : 0;
+      } else if (cpl) {
+        co_await apb.write(F_CPL_DW0, 0xbad00000u | (uint32_t)urand(0, 0xfffff));
+        word = MISUSE_STATUS << 17;
+      } else {
+        unsigned len = 4 * (unsigned)urand(1, 1024), offset = 4 * (unsigned)urand(0, (4096 - len) / 4);
+        uint64_t addr = FW_STALE + 4096 * urand(0, FW_STALE_SIZE / 4096 - 1) + urand(0, 4096 - len) / 4 * 4;
+        co_await apb.write(F_XFER_ADDR_LO, (uint32_t)addr);
+        co_await apb.write(F_XFER_ADDR_HI, (uint32_t)(addr >> 32));
+        co_await apb.write(F_XFER_OFFSET, offset + 4096 * (unsigned)urand(0, 3));
+        co_await apb.write(F_XFER_TOTAL, 4096 * 4);
+        word = len << 13 | (chance(0.5) ? 1u << 31 : 0);
+      }
+      auto op = apb.push(true, hold ? F_MB_HOLD : cpl ? F_CPL_CTRL : F_XFER_CTRL, word);
+      op->on_start = [this](RegOp& r) { r.data |= misuse_tag(); };
+      co_await until([op = op.get()] { return op->done; });
+      fw_busy = false;
+      // An access cut short by rst_ni was never answered
+      if (gen != reset_gen) continue;
+      misuse_sent++;
+      misuse_refused += op->err;
+    }
+  }
+  static constexpr uint32_t MISUSE_STATUS = 0x75a;  // vendor specific, no command expects it
+
+  // Picked as the request reaches the bus, so every older access, MB_POP
+  // reads included, is already in the model
+  unsigned misuse_tag() {
+    std::vector<unsigned> free;
+    for (unsigned t = 0; t < RefMailbox::ADMIN_TAGS; t++)
+      if (!ref.mb.owned[t]) free.push_back(t);
+    if (free.empty()) return (unsigned)urand(RefMailbox::ADMIN_TAGS, 1023);
+    unsigned tag = free[urand(0, free.size() - 1)];
+    (ref.mb.popped[tag] ? misuse_done_tags : misuse_fresh_tags)++;
+    return tag;
+  }
+
   // ------------------------------------------------------------------
   // Scoreboards
   // ------------------------------------------------------------------
+  // Every mailbox access answered on APB, against the tag ownership rule
+  void on_apb_done(const RegOp& op) {
+    RefMailbox& m = ref.mb;
+    MbRequest request = op.addr == F_XFER_CTRL ? MB_REQ_XFER : op.addr == F_CPL_CTRL ? MB_REQ_CPL : MB_REQ_HOLD;
+    if (op.write && (op.addr == F_XFER_CTRL || op.addr == F_CPL_CTRL || op.addr == F_MB_HOLD)) {
+      static const char* const names[] = {"", "XFER_CTRL", "CPL_CTRL", "MB_HOLD"};
+      MbAnswer want = request == MB_REQ_XFER ? m.xfer(op.data) : request == MB_REQ_CPL ? m.cpl(op.data) : m.hold(op.data);
+      if (!want.either)
+        TB_CHECK(want.refused() == op.err, "%s %08x for tag %u %s, expected %s (cause %u)", names[request], op.data,
+                 op.data & 1023, op.err ? "refused" : "taken", want.refused() ? "refused" : "taken", want.cause);
+      m.answered(request, op.data, op.err);
+      (op.err ? mb_refused : mb_taken)++;
+      return;
+    }
+    if (op.err) return;
+    if (!op.write && op.addr == F_MB_POP && (op.rdata >> 31)) {
+      unsigned tag = op.rdata & 1023;
+      if (tag >= RefMailbox::ADMIN_TAGS) {
+        fail("MB_POP handed out tag %u", tag);
+        return;
+      }
+      TB_CHECK(!m.owned[tag], "MB_POP handed out tag %u, which firmware still owns", tag);
+      m.pop(tag);
+    } else if (op.write && op.addr == F_XFER_OFFSET) {
+      m.offset = op.data & 0x3ffffc;
+    } else if (!op.write && op.addr == F_XFER_DONE && (op.rdata >> 31)) {
+      unsigned want = m.xfers.empty() ? 1024 : m.xfers.front();
+      TB_CHECK(m.done(op.rdata & 1023), "done event %08x, the oldest transfer taken is for tag %u", op.rdata, want);
+    } else if (op.write && op.addr == F_CTL_ACK && (op.data & 1)) {
+      m.acknowledged();
+    } else if (!op.write && op.addr == F_MB_REFUSE) {
+      if (!m.refuse_unknown)
+        TB_CHECK(op.rdata == m.refuse_word(), "MB_REFUSE reads %08x, expected %08x after %zu refusals", op.rdata,
+                 m.refuse_word(), m.refusals.size());
+    } else if (op.write && op.addr == F_MB_REFUSE && (op.data >> 31)) {
+      m.refusals.clear();
+      m.refuse_unknown = false;
+    } else if (!op.write && op.addr == F_EVT_STATUS) {
+      bool bit = (op.rdata >> EV_MB_REFUSED) & 1;
+      if (!m.event_unknown)
+        TB_CHECK(bit == m.event, "EVT_STATUS %08x, refusal event expected %u", op.rdata, m.event);
+    } else if (op.write && op.addr == F_EVT_STATUS && ((op.data >> EV_MB_REFUSED) & 1)) {
+      m.event = m.event_unknown = false;
+    }
+  }
+
+  // Nothing may touch the buffer range of requests that must be refused
+  void check_stale_buffer() {
+    auto stale = [](uint64_t a) { return a >= FW_STALE && a < FW_STALE + FW_STALE_SIZE; };
+    if (top->m_buf_arvalid_o && stale(top->m_buf_araddr_o) && !stale_reported_) {
+      stale_reported_ = true;
+      fail("buffer read of %" PRIx64 " from a request that should have been refused", (uint64_t)top->m_buf_araddr_o);
+    }
+    if (top->m_buf_awvalid_o && stale(top->m_buf_awaddr_o) && !stale_reported_) {
+      stale_reported_ = true;
+      fail("buffer write of %" PRIx64 " from a request that should have been refused", (uint64_t)top->m_buf_awaddr_o);
+    }
+  }
+
   int sq_of_addr(uint64_t a) const {
     if (a < SQ_REGION || a >= SQ_REGION + REGION_SIZE) return -1;
     for (unsigned q = 0; q < NUM_QUEUES; q++)
@@ -1374,6 +1527,7 @@ class Env {
         ++it;
       }
     }
+    if (sqid == 0 && c->opcode() != 0x01 && c->opcode() != 0x05) ref.mb.cqe();
     if (sqid == 0)
       ref.retire_admin(*c);
     else
@@ -1439,6 +1593,7 @@ class Env {
   int design_errors_ = 0;
   uint64_t reset_end_ = 0;
   std::set<std::string> reset_outputs_seen_;
+  bool stale_reported_ = false;
   std::set<uint64_t> used_pages_;
   std::map<uint64_t, CmdP> page_owner_;
   std::map<unsigned, CmdP> tag_cmd_;

@@ -379,6 +379,8 @@ struct RegOp {
   uint32_t rdata = 0;
   uint64_t accepted = 0, finished = 0;
   bool aw_taken = false, w_taken = false;
+  // Fills in the access as it reaches the bus, once every older one is done
+  std::function<void(RegOp&)> on_start;
 };
 using RegOpP = std::shared_ptr<RegOp>;
 
@@ -504,6 +506,7 @@ class AxilMaster {
 class ApbMaster {
  public:
   Vtn_top* top;
+  std::function<void(const RegOp&)> on_done;  // every access the slave answered, in bus order
   explicit ApbMaster(Vtn_top* t) : top(t) {}
 
   RegOpP push(bool write, uint32_t addr, uint32_t data, uint32_t strb = 0xf) {
@@ -544,6 +547,7 @@ class ApbMaster {
       op->finished = now;
       q_.pop_front();
       phase_ = 0;
+      if (on_done) on_done(*op);
     } else if (phase_ == 1) {
       phase_ = 2;
     }
@@ -554,6 +558,7 @@ class ApbMaster {
     if (phase_ == 0 && !q_.empty()) {
       phase_ = 1;
       started_ = now;
+      if (q_.front()->on_start) q_.front()->on_start(*q_.front());
     }
     t->apb_psel_i = phase_ != 0;
     t->apb_penable_i = phase_ == 2;

@@ -1,6 +1,7 @@
 // Transaction-level reference model of the controller
 #pragma once
 
+#include <deque>
 #include <map>
 #include <set>
 
@@ -92,6 +93,139 @@ struct FwPolicy {
   static constexpr unsigned PIECES[] = {1024, 3072, 512, 2560, 4096, 1536, 2048, 4};
 };
 
+// Why the mailbox refuses a request, and the request codes of MB_REFUSE
+enum MbCause { MB_TAKEN, MB_NOT_OWNED, MB_BAD_XFER, MB_XFER_FULL, MB_CPL_FULL };
+enum MbRequest { MB_REQ_XFER = 1, MB_REQ_CPL = 2, MB_REQ_HOLD = 3 };
+
+// The answer a request is owed. With `either` set the model cannot tell,
+// and the answer seen is taken as right.
+struct MbAnswer {
+  MbCause cause = MB_TAKEN;
+  bool either = false;
+  bool refused() const { return cause != MB_TAKEN; }
+};
+
+// Admin tags as firmware owns them. A tag is owned from the MB_POP read
+// that hands it out until its CPL_CTRL is taken. The controller clear and
+// rst_ni drop every tag with the transfers and completions queued for it.
+// A request for a tag not owned is refused whatever else is wrong with it,
+// and is the only kind of refusal that MB_REFUSE and event 10 record.
+class RefMailbox {
+ public:
+  static constexpr unsigned ADMIN_TAGS = 16;
+  static constexpr unsigned XFER_SLOTS = 4, CPL_SLOTS = 4;
+
+  bool owned[ADMIN_TAGS]{};
+  bool popped[ADMIN_TAGS]{};   // handed out since the last clear, owned or not
+  std::deque<unsigned> xfers;  // tags of taken transfers whose done event firmware has not read
+  unsigned cpl_open = 0;       // taken completions whose CQE the host has not seen
+  uint32_t offset = 0;         // XFER_OFFSET as last written, all ones when unknown
+  // From the CTL_ACK write that ends a reset until the next enable we do
+  // not know in which APB transfer the clear came, so a tag owned before
+  // it may be refused or taken
+  bool unsure = false;
+
+  // Refusals since MB_REFUSE was last cleared, and event 10
+  struct Refusal {
+    unsigned tag;
+    MbRequest request;
+  };
+  std::vector<Refusal> refusals;
+  bool event = false;
+  // A refusal of unknown kind came in the unsure window
+  bool refuse_unknown = false, event_unknown = false;
+
+  void clear() {
+    for (unsigned t = 0; t < ADMIN_TAGS; t++) owned[t] = popped[t] = false;
+    xfers.clear();
+    cpl_open = 0;
+    unsure = false;
+  }
+  void acknowledged() { unsure = true; }
+  void pin_reset() {
+    clear();
+    offset = ~0u;
+    refusals.clear();
+    refuse_unknown = event = event_unknown = false;
+  }
+  void pop(unsigned tag) { owned[tag] = popped[tag] = true; }
+
+  bool owns(unsigned tag) const { return tag < ADMIN_TAGS && owned[tag]; }
+  bool bad_xfer(uint32_t ctrl) const {
+    unsigned len = (ctrl >> 13) & 0x1fff;
+    return len == 0 || len > 4096 || (len & 3) || (offset != ~0u && offset % 4096 + len > 4096);
+  }
+
+  MbAnswer xfer(uint32_t ctrl) const {
+    unsigned tag = ctrl & 1023;
+    if (!owns(tag)) return {MB_NOT_OWNED};
+    if (bad_xfer(ctrl)) return {MB_BAD_XFER};
+    if (offset == ~0u) return {MB_TAKEN, true};
+    if (xfers.size() >= XFER_SLOTS) return {MB_XFER_FULL, unsure};
+    return {MB_TAKEN, unsure};
+  }
+  MbAnswer cpl(uint32_t ctrl) const {
+    if (!owns(ctrl & 1023)) return {MB_NOT_OWNED};
+    // The queue may have room even at four, since a request leaves it
+    // before its CQE reaches the host
+    if (cpl_open >= CPL_SLOTS) return {MB_CPL_FULL, true};
+    return {MB_TAKEN, unsure};
+  }
+  MbAnswer hold(uint32_t word) const {
+    if (!owns(word & 1023)) return {MB_NOT_OWNED};
+    return {MB_TAKEN, unsure};
+  }
+
+  // Apply the answer the block gave
+  void answered(MbRequest request, uint32_t word, bool refused) {
+    unsigned tag = word & 1023;
+    if (!refused) {
+      if (request == MB_REQ_XFER) xfers.push_back(tag);
+      if (request == MB_REQ_CPL) {
+        owned[tag] = false;
+        cpl_open++;
+      }
+      return;
+    }
+    bool other = (request == MB_REQ_XFER && (bad_xfer(word) || xfers.size() >= XFER_SLOTS)) ||
+                 (request == MB_REQ_CPL && cpl_open >= CPL_SLOTS);
+    if (owns(tag) && other) {
+      // Refused for a full queue or a bad field, or for a clear we did not see
+      if (unsure) refuse_unknown = event_unknown = true;
+      return;
+    }
+    // An owned tag refused for nothing else means the clear has come
+    if (owns(tag)) clear_seen();
+    refusals.push_back({tag, request});
+    event = true;
+  }
+
+  // MB_REFUSE as the model expects it
+  uint32_t refuse_word() const {
+    if (refusals.empty()) return 0;
+    const Refusal& r = refusals.front();
+    return 1u << 31 | (refusals.size() > 1 ? 1u << 30 : 0) | (uint32_t)r.request << 12 | r.tag;
+  }
+
+  // A done event read by firmware; false when it is not the oldest transfer
+  bool done(unsigned tag) {
+    if (xfers.empty()) return unsure;
+    bool ok = xfers.front() == tag;
+    xfers.pop_front();
+    return ok || unsure;
+  }
+  void cqe() {
+    if (cpl_open) cpl_open--;
+  }
+
+ private:
+  void clear_seen() {
+    for (unsigned t = 0; t < ADMIN_TAGS; t++) owned[t] = false;
+    xfers.clear();
+    cpl_open = 0;
+  }
+};
+
 class Ref {
  public:
   NsCfg* ns;
@@ -99,6 +233,7 @@ class Ref {
   std::set<uint64_t> bad_pages;  // host pages whose reads fail
   std::set<std::pair<unsigned, uint64_t>>* media_err = nullptr;
   unsigned iosqes = 6, iocqes = 4;  // CC fields the queue size check uses
+  RefMailbox mb;
 
   explicit Ref(NsCfg* n) : ns(n) {}
 

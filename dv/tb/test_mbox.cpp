@@ -1,0 +1,413 @@
+// Mailbox requests for admin tags firmware does not hold
+#include "soak.h"
+
+namespace tb {
+
+enum StaleKind { STALE_PIN, STALE_CC, STALE_FLR };
+static const char* const STALE_NAMES[] = {"rst_ni", "controller reset", "FLR"};
+
+// Takes the admin and done events away from the firmware model, which
+// still reads MB_REFUSE on every refusal event
+static Task<> own_mailbox(Env& env, bool own) {
+  const uint32_t bits = 1u << EV_ADMIN | 1u << EV_XFER_DONE;
+  const uint32_t all = (1u << EV_COUNT) - 1;
+  if (own)
+    env.fw_evt_mask &= ~bits;
+  else
+    env.fw_evt_mask |= bits;
+  co_await env.apb.write(F_EVT_ENABLE, own ? all & ~bits : all);
+  if (!own) co_await env.apb.write(F_EVT_STATUS, bits);
+}
+
+static Task<int> pop_admin(Env& env) {
+  uint64_t t0 = env.now;
+  for (;;) {
+    uint32_t pop = co_await env.apb.read(F_MB_POP);
+    if (pop >> 31) co_return (int)(pop & 1023);
+    if (env.now - t0 > 20000) break;
+    co_await cycles(20);
+  }
+  fail("no admin command reached the mailbox");
+  co_return -1;
+}
+
+static CmdP identify(Env& env) {
+  auto c = env.new_cmd(0x06);
+  c->c2h = true;
+  c->dw[10] = 1;
+  env.build_prp(*c, 4096, PrpOpts{});
+  return c;
+}
+
+// Any transfer the design starts on the master ports or the back end
+struct PortWatch {
+  uint64_t host_aw = 0, host_ar = 0, buf_ar = 0, buf_aw = 0, desc = 0;
+  uint64_t host_aw_addr = 0, host_ar_addr = 0, buf_ar_addr = 0;
+};
+
+// Nothing may move while refused requests settle, with no other work running
+static Task<> expect_still(Env& env, uint64_t window, const char* what) {
+  co_await until([&env] { return env.host.idle() && env.buf.idle() && env.be.idle(); });
+  co_await cycles(50);
+  auto watch = std::make_shared<PortWatch>();
+  PortWatch* w = watch.get();
+  auto before = env.each_cycle;
+  env.each_cycle = [&env, w, before] {
+    if (before) before();
+    Vtn_top* t = env.top;
+    if (t->m_host_awvalid_o && !w->host_aw++) w->host_aw_addr = t->m_host_awaddr_o;
+    if (t->m_host_arvalid_o && !w->host_ar++) w->host_ar_addr = t->m_host_araddr_o;
+    if (t->m_buf_arvalid_o && !w->buf_ar++) w->buf_ar_addr = t->m_buf_araddr_o;
+    w->buf_aw += t->m_buf_awvalid_o;
+    w->desc += t->be_desc_valid_o;
+  };
+  uint64_t cqes = env.cqe_count;
+  co_await cycles(window);
+  env.each_cycle = before;
+  TB_CHECK(!w->host_aw, "%s: host write of %" PRIx64 " after refused requests", what, w->host_aw_addr);
+  TB_CHECK(!w->host_ar, "%s: host read of %" PRIx64 " after refused requests", what, w->host_ar_addr);
+  TB_CHECK(!w->buf_ar, "%s: buffer read of %" PRIx64 " after refused requests", what, w->buf_ar_addr);
+  TB_CHECK(!w->buf_aw && !w->desc, "%s: buffer write or back-end descriptor after refused requests", what);
+  TB_CHECK(env.cqe_count == cqes, "%s: %llu CQEs after refused requests", what,
+           (unsigned long long)(env.cqe_count - cqes));
+  uint32_t done = co_await env.apb.read(F_XFER_DONE);
+  TB_CHECK(!(done >> 31), "%s: XFER_DONE reads %08x after refused requests", what, done);
+}
+
+static const char* const REQUEST_NAMES[] = {"", "XFER_CTRL", "CPL_CTRL", "MB_HOLD"};
+
+// Event 10 and MB_REFUSE read and cleared by the test, for while the
+// firmware model does not see the event
+static Task<> check_refusal(Env& env, uint32_t want, const char* what) {
+  uint32_t status = co_await env.apb.read(F_EVT_STATUS);
+  TB_CHECK((status >> EV_MB_REFUSED) & 1, "%s: EVT_STATUS %08x after a refusal", what, status);
+  uint32_t word = co_await env.apb.read(F_MB_REFUSE);
+  TB_CHECK(word == want, "%s: MB_REFUSE reads %08x, expected %08x", what, word, want);
+  co_await env.apb.write(F_MB_REFUSE, MB_REFUSE_VALID);
+  co_await env.apb.write(F_EVT_STATUS, 1u << EV_MB_REFUSED);
+  word = co_await env.apb.read(F_MB_REFUSE);
+  TB_CHECK(word == 0, "%s: MB_REFUSE reads %08x after it was cleared", what, word);
+}
+
+// A request that must be taken
+static Task<> expect_taken(Env& env, uint32_t addr, uint32_t word, const char* what) {
+  auto op = env.apb.push(true, addr, word);
+  co_await until([op = op.get()] { return op->done; });
+  TB_CHECK(!op->err, "%s: write of %08x to %03x refused", what, word, addr);
+}
+
+// One request for a tag firmware does not own: it is answered with PSLVERR,
+// and the firmware model takes the refusal event and reads MB_REFUSE. With
+// events off (after rst_ni, before the firmware settings) the test reads
+// them itself. Transfers point at the buffer range nothing may touch.
+static Task<> expect_refused(Env& env, MbRequest request, unsigned tag, const char* what, bool events_on = true) {
+  RegOpP op;
+  if (request == MB_REQ_CPL) {
+    co_await env.apb.write(F_CPL_DW0, 0xbad00000u | tag);
+    op = env.apb.push(true, F_CPL_CTRL, tag | Env::MISUSE_STATUS << 17);
+  } else if (request == MB_REQ_XFER) {
+    uint64_t addr = FW_STALE + 4096ull * tag;
+    co_await env.apb.write(F_XFER_ADDR_LO, (uint32_t)addr);
+    co_await env.apb.write(F_XFER_ADDR_HI, (uint32_t)(addr >> 32));
+    co_await env.apb.write(F_XFER_OFFSET, 0);
+    co_await env.apb.write(F_XFER_TOTAL, 4096);
+    op = env.apb.push(true, F_XFER_CTRL, tag | 4096u << 13);
+  } else {
+    op = env.apb.push(true, F_MB_HOLD, tag | 1u << 31);
+  }
+  uint64_t events = env.evt_count[EV_MB_REFUSED];
+  size_t words = env.mb_refuse_words.size();
+  co_await until([op = op.get()] { return op->done; });
+  const char* name = REQUEST_NAMES[request];
+  TB_CHECK(op->err, "%s: %s for tag %u answered without PSLVERR", what, name, tag);
+  uint32_t want = refuse_word(request, tag);
+  if (!events_on) {
+    co_await check_refusal(env, want, what);
+    co_return;
+  }
+  uint64_t t0 = env.now;
+  co_await until([&env, events, t0] { return env.evt_count[EV_MB_REFUSED] > events || env.now - t0 > 2000; });
+  if (env.evt_count[EV_MB_REFUSED] == events || env.mb_refuse_words.size() == words) {
+    fail("%s: no refusal event after %s for tag %u", what, name, tag);
+    co_return;
+  }
+  uint32_t word = env.mb_refuse_words.back();
+  TB_CHECK(word == want, "%s: MB_REFUSE reads %08x after %s for tag %u, expected %08x", what, word, name, tag,
+           want);
+}
+
+// Every admin tag and one above the range, none of them owned
+static Task<> refuse_every_tag(Env& env, const char* what) {
+  for (unsigned tag = 0; tag <= RefMailbox::ADMIN_TAGS && !log().failed; tag++)
+    for (MbRequest request : {MB_REQ_XFER, MB_REQ_CPL, MB_REQ_HOLD}) co_await expect_refused(env, request, tag, what);
+}
+
+// Firmware queues the data of a popped Identify in one transfer request
+static Task<> send_identify(Env& env, CmdP c, unsigned tag) {
+  uint64_t src = FW_SCRATCH + 4096ull * tag;
+  for (unsigned i = 0; i < 4096; i++) env.buf.mem.set(src + i, FwPolicy::identify_byte(c->dw[10] & 0xff, i));
+  co_await env.apb.write(F_XFER_ADDR_LO, (uint32_t)src);
+  co_await env.apb.write(F_XFER_ADDR_HI, (uint32_t)(src >> 32));
+  co_await env.apb.write(F_XFER_OFFSET, 0);
+  co_await env.apb.write(F_XFER_TOTAL, 4096);
+  auto op = env.apb.push(true, F_XFER_CTRL, tag | 4096u << 13);
+  co_await until([op = op.get()] { return op->done; });
+  TB_CHECK(!op->err, "XFER_CTRL for owned tag %u refused", tag);
+}
+
+static Task<> read_done_event(Env& env, unsigned tag) {
+  uint64_t t0 = env.now;
+  uint32_t done = 0;
+  while (!(done >> 31) && env.now - t0 < 20000) {
+    co_await cycles(20);
+    done = co_await env.apb.read(F_XFER_DONE);
+  }
+  TB_CHECK(done == (1u << 31 | tag), "XFER_DONE reads %08x for the transfer of tag %u", done, tag);
+}
+
+// Normal work after the refusals: admin commands through firmware, and I/O
+static Task<> normal_work(Env& env) {
+  co_await own_mailbox(env, false);
+  for (unsigned i = 0; i < 3 && !log().failed; i++) {
+    auto c = identify(env);
+    co_await env.run_admin(c);
+  }
+  co_await admin_rounds(env, 2);
+  Traffic t;
+  t.depth = 12;
+  t.count = 48;
+  t.max_blocks = 32;
+  auto tr = start_traffic(env, t);
+  co_await until([tr = tr.get()] { return tr->done == tr->count; });
+  co_await env.drain();
+}
+
+static Task<bool> wait_ctl_ack_state(Env& env) {
+  uint64_t t0 = env.now;
+  for (;;) {
+    uint32_t status = co_await env.apb.read(F_CTL_STATUS);
+    if ((status >> 4) & 1) co_return true;
+    if (env.now - t0 > 100000) break;
+    co_await cycles(20);
+  }
+  fail("the reset never waited for its acknowledge");
+  co_return false;
+}
+
+// Firmware pops an Identify, the instance is reset, and firmware goes on
+// with the old tag: during the reset, after it, and after the next enable.
+// Until the clear the tag is still owned, so its requests are taken, but
+// the clear drops them.
+static Task<> stale_tag(Env& env, StaleKind kind) {
+  const char* what = STALE_NAMES[kind];
+  if (!co_await bringup(env, 1, 64)) co_return;
+  co_await own_mailbox(env, true);
+  auto old = identify(env);
+  env.submit(0, old);
+  int tag = co_await pop_admin(env);
+  if (tag < 0) co_return;
+  old->any_status = true;
+  co_await cycles(urand(10, 200));
+
+  if (kind == STALE_PIN) {
+    env.hard_reset(8);
+    auto first = env.apb.push(true, F_XFER_CTRL, tag | 4096u << 13);
+    co_await until([op = first.get()] { return op->done; });
+    TB_CHECK(first->err, "%s: XFER_CTRL for tag %d in the first cycle after answered without PSLVERR", what, tag);
+    co_await check_refusal(env, refuse_word(MB_REQ_XFER, tag), what);
+    for (MbRequest request : {MB_REQ_XFER, MB_REQ_CPL, MB_REQ_HOLD}) co_await expect_refused(env, request, tag, what, false);
+
+    // The example the specification gives
+    auto op = env.apb.push(true, F_CPL_CTRL, 3);
+    co_await until([op = op.get()] { return op->done; });
+    TB_CHECK(op->err, "%s: CPL_CTRL of 3 answered without PSLVERR", what);
+    co_await check_refusal(env, 0x80002003u, what);
+  } else {
+    env.fw_auto_ack_reset = false;
+    if (kind == STALE_CC) {
+      uint32_t cc = co_await env.bar.read(R_CC);
+      co_await env.bar.write(R_CC, cc & ~1u);
+    } else {
+      env.top->flr_req_i = 1;
+    }
+    if (!co_await wait_ctl_ack_state(env)) co_return;
+    uint64_t addr = FW_STALE + 0x100000;
+    co_await env.apb.write(F_XFER_ADDR_LO, (uint32_t)addr);
+    co_await env.apb.write(F_XFER_ADDR_HI, (uint32_t)(addr >> 32));
+    co_await env.apb.write(F_XFER_OFFSET, 0);
+    co_await env.apb.write(F_XFER_TOTAL, 4096);
+    co_await expect_taken(env, F_XFER_CTRL, tag | 4096u << 13, "transfer during the reset");
+    co_await expect_taken(env, F_MB_HOLD, tag | 1u << 31, "hold during the reset");
+    co_await env.apb.write(F_CPL_DW0, 0xbad00000u);
+    co_await expect_taken(env, F_CPL_CTRL, tag | Env::MISUSE_STATUS << 17, "completion during the reset");
+    co_await expect_refused(env, MB_REQ_CPL, tag, "second completion during the reset");
+    co_await cycles(500);
+    co_await env.apb.write(F_CTL_ACK, 1);
+    env.fw_auto_ack_reset = true;
+
+    if (kind == STALE_CC) {
+      uint64_t t0 = env.now;
+      for (;;) {
+        uint32_t csts = co_await env.bar.read(R_CSTS);
+        if (!(csts & 1)) break;
+        if (env.now - t0 > 100000) {
+          fail("CSTS.RDY still set long after CC.EN cleared");
+          co_return;
+        }
+        co_await cycles(20);
+      }
+      env.forget_controller_state(false);
+    } else {
+      uint64_t t0 = env.now;
+      co_await until([&env, t0] { return env.top->flr_done_o || env.now - t0 > 100000; });
+      if (!env.top->flr_done_o) {
+        fail("flr_done_o did not rise");
+        co_return;
+      }
+      env.forget_controller_state(true);
+      env.top->flr_req_i = 0;
+      co_await until([&env] { return !env.top->flr_done_o; });
+    }
+    uint32_t mb = co_await env.apb.read(F_MB_STATUS);
+    TB_CHECK(mb == 0, "%s: MB_STATUS %08x after the reset", what, mb);
+    uint32_t done = co_await env.apb.read(F_XFER_DONE);
+    TB_CHECK(!(done >> 31), "%s: XFER_DONE reads %08x after the clear", what, done);
+    for (MbRequest request : {MB_REQ_XFER, MB_REQ_CPL, MB_REQ_HOLD}) co_await expect_refused(env, request, tag, what);
+  }
+  co_await expect_still(env, 3000, what);
+
+  // Up again, and the old tag is still not owned
+  if (!co_await bringup(env, 1, 64)) co_return;
+  co_await own_mailbox(env, true);
+  for (MbRequest request : {MB_REQ_XFER, MB_REQ_CPL, MB_REQ_HOLD}) co_await expect_refused(env, request, tag, what);
+  co_await expect_still(env, 3000, what);
+  co_await normal_work(env);
+}
+
+TB_TEST(mbox_stale_pin) { co_await stale_tag(env, STALE_PIN); }
+TB_TEST(mbox_stale_cc) { co_await stale_tag(env, STALE_CC); }
+TB_TEST(mbox_stale_flr) { co_await stale_tag(env, STALE_FLR); }
+
+// A tag whose completion firmware has given, before and after its CQE, then
+// every tag with none owned, and the tag of a command still queued
+TB_TEST(mbox_done_tag) {
+  if (!co_await bringup(env, 1, 64)) co_return;
+  co_await own_mailbox(env, true);
+
+  // Slow buffer reads keep the transfer, and so the CQE, back while the
+  // tag is tried again
+  auto c = identify(env);
+  env.submit(0, c);
+  int tag = co_await pop_admin(env);
+  if (tag < 0) co_return;
+  env.buf.lat_min = env.buf.lat_max = 3000;
+  co_await send_identify(env, c, tag);
+  co_await env.apb.write(F_CPL_DW0, 0);
+  auto op = env.apb.push(true, F_CPL_CTRL, (unsigned)tag);
+  co_await until([op = op.get()] { return op->done; });
+  TB_CHECK(!op->err, "CPL_CTRL for owned tag %d refused", tag);
+  for (MbRequest request : {MB_REQ_CPL, MB_REQ_XFER, MB_REQ_HOLD})
+    co_await expect_refused(env, request, tag, "completed, CQE not yet seen");
+  TB_CHECK(!c->done, "Identify completed before its transfer could have read the buffer");
+  env.buf.lat_min = 2;
+  env.buf.lat_max = 40;
+  co_await read_done_event(env, tag);
+  co_await env.wait_done(c);
+  for (MbRequest request : {MB_REQ_XFER, MB_REQ_CPL, MB_REQ_HOLD}) co_await expect_refused(env, request, tag, "completed");
+  co_await expect_still(env, 2000, "completed tag");
+
+  // Never popped
+  co_await refuse_every_tag(env, "no tag popped");
+  co_await expect_still(env, 2000, "no tag popped");
+
+  // Queued in the mailbox but not popped
+  auto gf = env.new_cmd(0x0a);
+  gf->dw[10] = 0x07;
+  env.submit(0, gf);
+  uint64_t t0 = env.now;
+  uint32_t mb = 0;
+  while ((mb & 0x7ff) == 0 && env.now - t0 < 20000) {
+    co_await cycles(20);
+    mb = co_await env.apb.read(F_MB_STATUS);
+  }
+  TB_CHECK((mb & 0x7ff) == 1, "MB_STATUS %08x with one admin command queued", mb);
+  co_await refuse_every_tag(env, "one command queued");
+  co_await expect_still(env, 2000, "one command queued");
+  TB_CHECK(!gf->done, "Get Features completed while still in the mailbox");
+
+  // Once popped it is owned, and its completion is taken
+  int gf_tag = co_await pop_admin(env);
+  if (gf_tag < 0) co_return;
+  co_await env.apb.write(F_CPL_DW0, FwPolicy::NUM_QUEUES_DW0);
+  op = env.apb.push(true, F_CPL_CTRL, (unsigned)gf_tag);
+  co_await until([op = op.get()] { return op->done; });
+  TB_CHECK(!op->err, "CPL_CTRL for popped tag %d refused", gf_tag);
+  co_await env.wait_done(gf);
+  co_await normal_work(env);
+}
+
+// More admin work than the soak sends on its own, so that many tags are
+// popped and completed while the misuse runs
+static Task<> admin_stream(Env& env, Soak& s, const bool& stop) {
+  while (!stop && !log().failed) {
+    co_await cycles(urand(50, 600));
+    if (stop || !s.running || !env.sq[0].exists || env.sq[0].out.size() >= 8 || env.sq_full(0)) continue;
+    CmdP c = s.make_admin();
+    if (!c) continue;
+    s.admin_sent++;
+    env.submit(0, c);
+  }
+}
+
+// Mixed read, write and admin work with firmware that also sends requests
+// for tags it does not own. Every request is checked against the model as
+// it is answered, and refused ones point at a buffer range nothing may touch.
+static void misuse_report(Env& env, const char* name) {
+  std::printf("FIGURE %s misuse=%llu refused=%llu completed_tags=%llu never_popped=%llu taken=%llu events=%llu\n", name,
+              (unsigned long long)env.misuse_sent, (unsigned long long)env.misuse_refused,
+              (unsigned long long)env.misuse_done_tags, (unsigned long long)env.misuse_fresh_tags,
+              (unsigned long long)env.mb_taken, (unsigned long long)env.evt_count[EV_MB_REFUSED]);
+  TB_CHECK(env.misuse_sent >= 100, "only %llu misused requests sent", (unsigned long long)env.misuse_sent);
+  TB_CHECK(env.misuse_refused == env.misuse_sent, "%llu of %llu misused requests taken",
+           (unsigned long long)(env.misuse_sent - env.misuse_refused), (unsigned long long)env.misuse_sent);
+  TB_CHECK(env.misuse_done_tags > 0 && env.misuse_fresh_tags > 0, "misuse hit completed tags %llu, fresh tags %llu",
+           (unsigned long long)env.misuse_done_tags, (unsigned long long)env.misuse_fresh_tags);
+  TB_CHECK(env.evt_count[EV_MB_REFUSED] > 0, "no refusal event in %llu refusals",
+           (unsigned long long)env.misuse_refused);
+}
+
+TB_TEST(mbox_misuse_mix) {
+  Soak s(env, {.max_pairs = 6, .admin_rate = 8, .churn = false, .large_share = 0.3});
+  env.misuse_gap = 200;
+  if (!co_await s.bring_up()) co_return;
+  s.depth = 64;
+  s.start_epoch_tasks();
+  sched().spawn(env.fw_misuse());
+  bool stop = false;
+  sched().spawn(admin_stream(env, s, stop));
+  co_await cycles(150000);
+  env.misuse_gap = 0;
+  stop = true;
+  co_await s.final_drain();
+  s.report("mbox_misuse_mix");
+  misuse_report(env, "mbox_misuse_mix");
+  TB_CHECK(s.admin_sent >= 20, "only %llu admin commands", (unsigned long long)s.admin_sent);
+}
+
+// The same across a controller reset, an FLR and rst_ni in random order,
+// each in the middle of the work
+TB_TEST(mbox_misuse_reset) {
+  Soak s(env, {.max_pairs = 6, .admin_rate = 8, .churn = false, .large_share = 0.3});
+  env.misuse_gap = 200;
+  sched().spawn(env.fw_misuse());
+  bool stop = false;
+  sched().spawn(admin_stream(env, s, stop));
+  std::vector<EndKind> kinds = {END_CC, END_FLR, END_PIN};
+  std::shuffle(kinds.begin(), kinds.end(), rng());
+  co_await s.epochs(kinds, 20000, 40000, 30000, "mbox_misuse_reset");
+  env.misuse_gap = 0;
+  stop = true;
+  misuse_report(env, "mbox_misuse_reset");
+}
+
+}  // namespace tb

@@ -27,7 +27,7 @@ TB_TEST(apb_register_fields) {
     uint32_t addr, mask, restore;
   };
   const Field fields[] = {
-      {F_EVT_ENABLE, 0x3ff, 0},          {F_SLOT_BASE_LO, 0xfffff000u, 0}, {F_SLOT_BASE_HI, 0xff, 0},
+      {F_EVT_ENABLE, 0x7ff, 0},          {F_SLOT_BASE_LO, 0xfffff000u, 0}, {F_SLOT_BASE_HI, 0xff, 0},
       {F_ARB, 0xffffff07u, 0},           {F_COAL, 0xffff, 0},              {F_COAL_TICK, 0xffff, 48000},
       {F_PWR, 0xffff000fu, 256u << 16 | 2}, {F_VEC_CD + 4, 0xffffffffu, 0}, {F_NS + 16 * 7, 0xffffffffu, 0},
       {F_NS + 16 * 7 + 4, 0xffffffffu, 0}, {F_NS + 16 * 7 + 8, 0x3, 0},   {f_abort_id(2), 0xffffff, 0},

@@ -35,9 +35,9 @@ constexpr uint32_t F_VEC_CD = 0x200, F_NS = 0x400;
 constexpr uint32_t F_MB_POP = 0x800, F_MB_SEL = 0x804, F_MB_HOLD = 0x808, F_MB_STATUS = 0x80c;
 constexpr uint32_t F_XFER_ADDR_LO = 0x810, F_XFER_ADDR_HI = 0x814, F_XFER_OFFSET = 0x818, F_XFER_CTRL = 0x81c;
 constexpr uint32_t F_XFER_DONE = 0x820, F_CPL_DW0 = 0x824, F_CPL_CTRL = 0x828, F_XFER_TOTAL = 0x82c;
-constexpr uint32_t F_SQE = 0x840;
 constexpr uint32_t F_MB_REFUSE = 0x830;
-constexpr uint32_t MB_REFUSE_VALID = 1u << 31, MB_REFUSE_MORE = 1u << 30;
+constexpr uint32_t F_SQE = 0x840;
+constexpr uint32_t MB_REFUSE_VALID = 1u << 31;
 inline uint32_t refuse_word(MbRequest request, unsigned tag) {
   return MB_REFUSE_VALID | (uint32_t)request << 12 | (tag & 1023);
 }
@@ -173,6 +173,7 @@ class Env {
   unsigned fw_epoch = 0;
   bool fw_stopped = false;
   bool xfer_errors_ok = false;  // host reads stopped, so transfers may fail
+  bool mb_refusals_ok = false;  // the test sends mailbox requests for tags it does not own
 
   // Mailbox requests as the APB port answered them
   uint64_t mb_taken = 0, mb_refused = 0;
@@ -827,7 +828,9 @@ class Env {
       }
       if (s & 1u << EV_INV_DB) dberr_info.push_back(co_await apb.read(F_DBERR_INFO));
       if (s & 1u << EV_MB_REFUSED) {
-        mb_refuse_words.push_back(co_await apb.read(F_MB_REFUSE));
+        uint32_t word = co_await apb.read(F_MB_REFUSE);
+        mb_refuse_words.push_back(word);
+        if (!mb_refusals_ok) fail("mailbox request refused for a tag firmware does not own, MB_REFUSE %08x", word);
         co_await apb.write(F_MB_REFUSE, MB_REFUSE_VALID);
       }
       co_await apb.write(F_EVT_STATUS, s);

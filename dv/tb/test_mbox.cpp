@@ -200,6 +200,7 @@ static Task<bool> wait_ctl_ack_state(Env& env) {
 // the clear drops them.
 static Task<> stale_tag(Env& env, StaleKind kind) {
   const char* what = STALE_NAMES[kind];
+  env.mb_refusals_ok = true;
   if (!co_await bringup(env, 1, 64)) co_return;
   co_await own_mailbox(env, true);
   auto old = identify(env);
@@ -291,6 +292,7 @@ TB_TEST(mbox_stale_flr) { co_await stale_tag(env, STALE_FLR); }
 // A tag whose completion firmware has given, before and after its CQE, then
 // every tag with none owned, and the tag of a command still queued
 TB_TEST(mbox_done_tag) {
+  env.mb_refusals_ok = true;
   if (!co_await bringup(env, 1, 64)) co_return;
   co_await own_mailbox(env, true);
 
@@ -378,6 +380,7 @@ static void misuse_report(Env& env, const char* name) {
 
 TB_TEST(mbox_misuse_mix) {
   Soak s(env, {.max_pairs = 6, .admin_rate = 8, .churn = false, .large_share = 0.3});
+  env.mb_refusals_ok = true;
   env.misuse_gap = 200;
   if (!co_await s.bring_up()) co_return;
   s.depth = 64;
@@ -398,6 +401,7 @@ TB_TEST(mbox_misuse_mix) {
 // each in the middle of the work
 TB_TEST(mbox_misuse_reset) {
   Soak s(env, {.max_pairs = 6, .admin_rate = 8, .churn = false, .large_share = 0.3});
+  env.mb_refusals_ok = true;
   env.misuse_gap = 200;
   sched().spawn(env.fw_misuse());
   bool stop = false;

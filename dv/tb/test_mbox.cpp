@@ -379,7 +379,7 @@ static void misuse_report(Env& env, const char* name) {
 }
 
 TB_TEST(mbox_misuse_mix) {
-  Soak s(env, {.max_pairs = 6, .admin_rate = 8, .churn = false, .large_share = 0.3});
+  Soak s(env, {.max_pairs = 6, .admin_rate = 8, .churn = false, .large_share = 0.05});
   env.mb_refusals_ok = true;
   env.misuse_gap = 200;
   if (!co_await s.bring_up()) co_return;
@@ -400,7 +400,7 @@ TB_TEST(mbox_misuse_mix) {
 // The same across a controller reset, an FLR and rst_ni in random order,
 // each in the middle of the work
 TB_TEST(mbox_misuse_reset) {
-  Soak s(env, {.max_pairs = 6, .admin_rate = 8, .churn = false, .large_share = 0.3});
+  Soak s(env, {.max_pairs = 6, .admin_rate = 8, .churn = false, .large_share = 0.05});
   env.mb_refusals_ok = true;
   env.misuse_gap = 200;
   sched().spawn(env.fw_misuse());

@@ -1116,7 +1116,9 @@ class Env {
     MbRequest request = op.addr == F_XFER_CTRL ? MB_REQ_XFER : op.addr == F_CPL_CTRL ? MB_REQ_CPL : MB_REQ_HOLD;
     if (op.write && (op.addr == F_XFER_CTRL || op.addr == F_CPL_CTRL || op.addr == F_MB_HOLD)) {
       static const char* const names[] = {"", "XFER_CTRL", "CPL_CTRL", "MB_HOLD"};
-      MbAnswer want = request == MB_REQ_XFER ? m.xfer(op.data) : request == MB_REQ_CPL ? m.cpl(op.data) : m.hold(op.data);
+      MbAnswer want = request == MB_REQ_XFER ? m.xfer(op.data)
+                      : request == MB_REQ_CPL  ? m.cpl(op.data)
+                                               : m.hold(op.data);
       if (!want.either)
         TB_CHECK(want.refused() == op.err, "%s %08x for tag %u %s, expected %s (cause %u)", names[request], op.data,
                  op.data & 1023, op.err ? "refused" : "taken", want.refused() ? "refused" : "taken", want.cause);

@@ -378,6 +378,7 @@ struct RegOp {
   bool done = false, err = false;
   uint32_t rdata = 0;
   uint64_t accepted = 0, finished = 0;
+  uint64_t started = 0;  // APB setup phase, driven after the edge of this cycle
   bool aw_taken = false, w_taken = false;
   // Fills in the access as it reaches the bus, once every older one is done
   std::function<void(RegOp&)> on_start;
@@ -558,6 +559,7 @@ class ApbMaster {
     if (phase_ == 0 && !q_.empty()) {
       phase_ = 1;
       started_ = now;
+      q_.front()->started = now;
       if (q_.front()->on_start) q_.front()->on_start(*q_.front());
     }
     t->apb_psel_i = phase_ != 0;

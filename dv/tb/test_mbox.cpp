@@ -216,7 +216,8 @@ static Task<> stale_tag(Env& env, StaleKind kind) {
     co_await until([op = first.get()] { return op->done; });
     TB_CHECK(first->err, "%s: XFER_CTRL for tag %d in the first cycle after answered without PSLVERR", what, tag);
     co_await check_refusal(env, refuse_word(MB_REQ_XFER, tag), what);
-    for (MbRequest request : {MB_REQ_XFER, MB_REQ_CPL, MB_REQ_HOLD}) co_await expect_refused(env, request, tag, what, false);
+    for (MbRequest request : {MB_REQ_XFER, MB_REQ_CPL, MB_REQ_HOLD})
+      co_await expect_refused(env, request, tag, what, false);
 
     // The example the specification gives
     auto op = env.apb.push(true, F_CPL_CTRL, 3);
@@ -315,7 +316,8 @@ TB_TEST(mbox_done_tag) {
   env.buf.lat_max = 40;
   co_await read_done_event(env, tag);
   co_await env.wait_done(c);
-  for (MbRequest request : {MB_REQ_XFER, MB_REQ_CPL, MB_REQ_HOLD}) co_await expect_refused(env, request, tag, "completed");
+  for (MbRequest request : {MB_REQ_XFER, MB_REQ_CPL, MB_REQ_HOLD})
+    co_await expect_refused(env, request, tag, "completed");
   co_await expect_still(env, 2000, "completed tag");
 
   // Never popped
@@ -345,6 +347,149 @@ TB_TEST(mbox_done_tag) {
   co_await until([op = op.get()] { return op->done; });
   TB_CHECK(!op->err, "CPL_CTRL for popped tag %d refused", gf_tag);
   co_await env.wait_done(gf);
+  co_await normal_work(env);
+}
+
+static CmdP get_features(Env& env) {
+  auto c = env.new_cmd(0x0a);
+  c->dw[10] = 0x07;
+  return c;
+}
+
+static Task<bool> wait_queued(Env& env, unsigned n) {
+  uint64_t t0 = env.now;
+  uint32_t mb = 0;
+  while ((mb & 0x7ff) != n && env.now - t0 < 20000) {
+    co_await cycles(20);
+    mb = co_await env.apb.read(F_MB_STATUS);
+  }
+  TB_CHECK((mb & 0x7ff) == n, "MB_STATUS %08x, expected %u admin commands queued", mb, n);
+  co_return (mb & 0x7ff) == n;
+}
+
+// A request whose tag is the one the pop before it handed out, fixed as it
+// reaches the bus
+static RegOpP push_for_popped(Env& env, uint32_t addr, uint32_t word, RegOpP pop) {
+  auto op = env.apb.push(true, addr, word);
+  op->on_start = [pop](RegOp& r) { r.data |= pop->rdata & 1023; };
+  return op;
+}
+
+// Requests in the APB transfer right after the one that gives or takes the
+// tag: a hold and a completion right behind the MB_POP read are taken, and
+// a transfer, completion or hold right behind the completion is refused
+TB_TEST(mbox_back_to_back) {
+  env.mb_refusals_ok = true;
+  if (!co_await bringup(env, 1, 64)) co_return;
+  co_await own_mailbox(env, true);
+  const MbRequest after[] = {MB_REQ_XFER, MB_REQ_CPL, MB_REQ_HOLD};
+  for (unsigned round = 0; round < 9 && !log().failed; round++) {
+    auto c = get_features(env);
+    env.submit(0, c);
+    if (!co_await wait_queued(env, 1)) co_return;
+    uint64_t addr = FW_STALE + 0x200000;
+    co_await env.apb.write(F_XFER_ADDR_LO, (uint32_t)addr);
+    co_await env.apb.write(F_XFER_ADDR_HI, (uint32_t)(addr >> 32));
+    co_await env.apb.write(F_XFER_OFFSET, 0);
+    co_await env.apb.write(F_XFER_TOTAL, 4096);
+    co_await env.apb.write(F_CPL_DW0, FwPolicy::NUM_QUEUES_DW0);
+
+    auto pop = env.apb.push(false, F_MB_POP, 0);
+    RegOpP hold;
+    if (round % 2) hold = push_for_popped(env, F_MB_HOLD, 1u << 31, pop);
+    auto cpl = push_for_popped(env, F_CPL_CTRL, 0, pop);
+    MbRequest late = after[round % 3];
+    uint32_t late_addr = late == MB_REQ_XFER ? F_XFER_CTRL : late == MB_REQ_CPL ? F_CPL_CTRL : F_MB_HOLD;
+    uint32_t late_word = late == MB_REQ_XFER ? 4096u << 13 : late == MB_REQ_CPL ? Env::MISUSE_STATUS << 17 : 1u << 31;
+    uint64_t events = env.evt_count[EV_MB_REFUSED];
+    auto again = push_for_popped(env, late_addr, late_word, pop);
+    co_await until([again = again.get()] { return again->done; });
+
+    unsigned tag = pop->rdata & 1023;
+    TB_CHECK(pop->rdata >> 31, "round %u: MB_POP reads %08x with one command queued", round, pop->rdata);
+    const RegOp* before_cpl = hold ? hold.get() : pop.get();
+    TB_CHECK((!hold || hold->started == pop->finished) && cpl->started == before_cpl->finished &&
+                 again->started == cpl->finished,
+             "round %u: the requests did not follow each other in the next cycle", round);
+    if (hold) TB_CHECK(!hold->err, "round %u: MB_HOLD right after the pop of tag %u refused", round, tag);
+    TB_CHECK(!cpl->err, "round %u: CPL_CTRL right after the %s of tag %u refused", round, hold ? "hold" : "pop", tag);
+    TB_CHECK(again->err, "round %u: %s right after the completion of tag %u taken", round, REQUEST_NAMES[late], tag);
+    uint64_t t0 = env.now;
+    co_await until([&env, events, t0] { return env.evt_count[EV_MB_REFUSED] > events || env.now - t0 > 2000; });
+    TB_CHECK(!env.mb_refuse_words.empty() && env.mb_refuse_words.back() == refuse_word(late, tag),
+             "round %u: MB_REFUSE read %08x, expected %08x", round,
+             env.mb_refuse_words.empty() ? 0 : env.mb_refuse_words.back(), refuse_word(late, tag));
+    co_await env.wait_done(c);
+  }
+  co_await expect_still(env, 2000, "back-to-back requests");
+  co_await normal_work(env);
+}
+
+// The acknowledge that ends a controller reset, and then, 0 to 7 cycles
+// after its PREADY, a transfer and a completion for a tag popped before the
+// reset with an MB_POP read between them while another command is queued.
+// Once one of them shows the clear, every later one must, and nothing the
+// reset dropped may move.
+TB_TEST(mbox_clear_sweep) {
+  env.mb_refusals_ok = true;
+  std::string pattern;
+  for (unsigned delay = 0; delay < 8 && !log().failed; delay++) {
+    if (!co_await bringup(env, 1, 64)) co_return;
+    co_await own_mailbox(env, true);
+    auto a = identify(env), b = get_features(env);
+    env.submit(0, a);
+    int tag = co_await pop_admin(env);
+    if (tag < 0) co_return;
+    env.submit(0, b);
+    if (!co_await wait_queued(env, 1)) co_return;
+    a->any_status = b->any_status = true;
+    uint64_t addr = FW_STALE + 0x300000;
+    co_await env.apb.write(F_XFER_ADDR_LO, (uint32_t)addr);
+    co_await env.apb.write(F_XFER_ADDR_HI, (uint32_t)(addr >> 32));
+    co_await env.apb.write(F_XFER_OFFSET, 0);
+    co_await env.apb.write(F_XFER_TOTAL, 4096);
+    co_await env.apb.write(F_CPL_DW0, 0xbad00000u);
+
+    env.fw_auto_ack_reset = false;
+    uint32_t cc = co_await env.bar.read(R_CC);
+    co_await env.bar.write(R_CC, cc & ~1u);
+    if (!co_await wait_ctl_ack_state(env)) co_return;
+    auto ack = env.apb.push(true, F_CTL_ACK, 1);
+    co_await until([ack = ack.get()] { return ack->done; });
+    if (delay) co_await cycles(delay);
+    auto xfer = env.apb.push(true, F_XFER_CTRL, (unsigned)tag | 4096u << 13);
+    auto pop = env.apb.push(false, F_MB_POP, 0);
+    auto cpl = env.apb.push(true, F_CPL_CTRL, (unsigned)tag | Env::MISUSE_STATUS << 17);
+    co_await until([cpl = cpl.get()] { return cpl->done; });
+    env.fw_auto_ack_reset = true;
+
+    bool after[] = {xfer->err, !(pop->rdata >> 31), cpl->err};
+    pattern += " " + std::to_string(delay) + ":";
+    for (bool shown : after) pattern += shown ? "c" : "o";
+    for (int k = 0; k < 2; k++)
+      TB_CHECK(!after[k] || after[k + 1], "delay %u: request %d shows the clear and the one after it does not", delay,
+               k);
+    if (pop->rdata >> 31)
+      TB_CHECK((pop->rdata & 1023) != (unsigned)tag && (pop->rdata & 1023) < RefMailbox::ADMIN_TAGS,
+               "delay %u: MB_POP reads %08x, tag %d is owned", delay, pop->rdata, tag);
+
+    uint64_t t0 = env.now;
+    for (;;) {
+      uint32_t csts = co_await env.bar.read(R_CSTS);
+      if (!(csts & 1)) break;
+      if (env.now - t0 > 100000) {
+        fail("CSTS.RDY still set long after the acknowledge");
+        co_return;
+      }
+      co_await cycles(20);
+    }
+    env.forget_controller_state(false);
+    co_await expect_still(env, 2000, "after the clear");
+    co_await expect_refused(env, MB_REQ_XFER, tag, "after the clear");
+    if (pop->rdata >> 31) co_await expect_refused(env, MB_REQ_CPL, pop->rdata & 1023, "popped tag after the clear");
+  }
+  note("requests after the acknowledge by delay (o taken or popped, c refused or empty):%s", pattern.c_str());
+  if (!co_await bringup(env, 1, 64)) co_return;
   co_await normal_work(env);
 }
 

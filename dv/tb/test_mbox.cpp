@@ -83,6 +83,11 @@ static Task<> check_refusal(Env& env, uint32_t want, const char* what) {
   TB_CHECK((status >> EV_MB_REFUSED) & 1, "%s: EVT_STATUS %08x after a refusal", what, status);
   uint32_t word = co_await env.apb.read(F_MB_REFUSE);
   TB_CHECK(word == want, "%s: MB_REFUSE reads %08x, expected %08x", what, word, want);
+  auto ignored = env.apb.push(true, F_MB_REFUSE, ~MB_REFUSE_VALID);
+  co_await until([op = ignored.get()] { return op->done; });
+  word = co_await env.apb.read(F_MB_REFUSE);
+  TB_CHECK(!ignored->err && word == want, "%s: MB_REFUSE written %08x (PSLVERR %u) reads %08x, expected %08x", what,
+           ~MB_REFUSE_VALID, ignored->err, word, want);
   co_await env.apb.write(F_MB_REFUSE, MB_REFUSE_VALID);
   co_await env.apb.write(F_EVT_STATUS, 1u << EV_MB_REFUSED);
   word = co_await env.apb.read(F_MB_REFUSE);
@@ -140,6 +145,8 @@ static Task<> expect_refused(Env& env, MbRequest request, unsigned tag, const ch
 static Task<> refuse_every_tag(Env& env, const char* what) {
   for (unsigned tag = 0; tag <= RefMailbox::ADMIN_TAGS && !log().failed; tag++)
     for (MbRequest request : {MB_REQ_XFER, MB_REQ_CPL, MB_REQ_HOLD}) co_await expect_refused(env, request, tag, what);
+  uint32_t mb = co_await env.apb.read(F_MB_STATUS);
+  TB_CHECK(((mb >> 16) & 0x7ff) == 0, "%s: MB_STATUS %08x shows held tags after refused holds", what, mb);
 }
 
 // Firmware queues the data of a popped Identify in one transfer request
@@ -225,6 +232,13 @@ static Task<> stale_tag(Env& env, StaleKind kind) {
     TB_CHECK(op->err, "%s: CPL_CTRL of 3 answered without PSLVERR", what);
     co_await check_refusal(env, 0x80002003u, what);
   } else {
+    // The test takes the refusal event through the reset, to see that
+    // MB_REFUSE and event 10 are kept
+    env.fw_evt_mask &= ~(1u << EV_MB_REFUSED);
+    auto above = env.apb.push(true, F_CPL_CTRL, 20);
+    co_await until([op = above.get()] { return op->done; });
+    TB_CHECK(above->err, "%s: CPL_CTRL for tag 20 answered without PSLVERR", what);
+
     env.fw_auto_ack_reset = false;
     if (kind == STALE_CC) {
       uint32_t cc = co_await env.bar.read(R_CC);
@@ -242,7 +256,9 @@ static Task<> stale_tag(Env& env, StaleKind kind) {
     co_await expect_taken(env, F_MB_HOLD, tag | 1u << 31, "hold during the reset");
     co_await env.apb.write(F_CPL_DW0, 0xbad00000u);
     co_await expect_taken(env, F_CPL_CTRL, tag | Env::MISUSE_STATUS << 17, "completion during the reset");
-    co_await expect_refused(env, MB_REQ_CPL, tag, "second completion during the reset");
+    auto second = env.apb.push(true, F_CPL_CTRL, tag | Env::MISUSE_STATUS << 17);
+    co_await until([op = second.get()] { return op->done; });
+    TB_CHECK(second->err, "%s: second completion during the reset answered without PSLVERR", what);
     co_await cycles(500);
     co_await env.apb.write(F_CTL_ACK, 1);
     env.fw_auto_ack_reset = true;
@@ -270,6 +286,8 @@ static Task<> stale_tag(Env& env, StaleKind kind) {
       env.top->flr_req_i = 0;
       co_await until([&env] { return !env.top->flr_done_o; });
     }
+    co_await check_refusal(env, refuse_word(MB_REQ_CPL, 20) | 1u << 30, what);
+    env.fw_evt_mask |= 1u << EV_MB_REFUSED;
     uint32_t mb = co_await env.apb.read(F_MB_STATUS);
     TB_CHECK(mb == 0, "%s: MB_STATUS %08x after the reset", what, mb);
     uint32_t done = co_await env.apb.read(F_XFER_DONE);

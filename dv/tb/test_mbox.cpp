@@ -511,6 +511,94 @@ TB_TEST(mbox_clear_sweep) {
   co_await normal_work(env);
 }
 
+// A request refused for something other than its tag, with the event and
+// MB_REFUSE left as they were
+static Task<> expect_refused_quietly(Env& env, uint32_t addr, uint32_t word, const char* what) {
+  auto op = env.apb.push(true, addr, word);
+  co_await until([op = op.get()] { return op->done; });
+  TB_CHECK(op->err, "%s: write of %08x to %03x answered without PSLVERR", what, word, addr);
+  uint32_t status = co_await env.apb.read(F_EVT_STATUS);
+  uint32_t refuse = co_await env.apb.read(F_MB_REFUSE);
+  TB_CHECK(!((status >> EV_MB_REFUSED) & 1) && refuse == 0, "%s: EVT_STATUS %08x, MB_REFUSE %08x", what, status,
+           refuse);
+}
+
+// Refusals for a full queue, a bad length or a bad offset are neither
+// recorded nor an event when the tag is owned, and are both when it is not
+TB_TEST(mbox_refuse_causes) {
+  env.mb_refusals_ok = true;
+  if (!co_await bringup(env, 1, 64)) co_return;
+  co_await own_mailbox(env, true);
+  env.fw_evt_mask &= ~(1u << EV_MB_REFUSED);
+  std::vector<CmdP> cmds;
+  std::vector<unsigned> tags;
+  for (unsigned i = 0; i < 6; i++) {
+    cmds.push_back(identify(env));
+    env.submit(0, cmds.back());
+    int tag = co_await pop_admin(env);
+    if (tag < 0) co_return;
+    tags.push_back(tag);
+  }
+  unsigned unowned = 0;
+  while (std::find(tags.begin(), tags.end(), unowned) != tags.end()) unowned++;
+
+  // Four transfers of four tags held up in slow buffer reads, each with its
+  // completion queued behind it
+  env.buf.lat_min = env.buf.lat_max = 6000;
+  for (unsigned i = 0; i < 4; i++) {
+    co_await send_identify(env, cmds[i], tags[i]);
+    co_await env.apb.write(F_CPL_DW0, 0);
+    co_await expect_taken(env, F_CPL_CTRL, tags[i], "completion behind a slow transfer");
+  }
+  uint32_t mb = co_await env.apb.read(F_MB_STATUS);
+  TB_CHECK(mb >> 31, "MB_STATUS %08x with four transfers outstanding", mb);
+
+  // Owned: refused, nothing recorded
+  unsigned own = tags[4];
+  co_await env.apb.write(F_XFER_OFFSET, 0);
+  co_await expect_refused_quietly(env, F_XFER_CTRL, own | 4096u << 13, "fifth transfer");
+  co_await expect_refused_quietly(env, F_XFER_CTRL, own, "length 0");
+  co_await expect_refused_quietly(env, F_XFER_CTRL, own | 4100u << 13, "length 4100");
+  co_await expect_refused_quietly(env, F_XFER_CTRL, own | 6u << 13, "length 6");
+  co_await env.apb.write(F_XFER_OFFSET, 4096 + 2048);
+  co_await expect_refused_quietly(env, F_XFER_CTRL, own | 2052u << 13, "offset past the page");
+  co_await expect_refused_quietly(env, F_CPL_CTRL, own, "fifth completion");
+
+  // Not owned, with the same faults: recorded, the first in MB_REFUSE
+  co_await env.apb.write(F_XFER_OFFSET, 0);
+  auto first = env.apb.push(true, F_XFER_CTRL, unowned | 4096u << 13);
+  co_await until([op = first.get()] { return op->done; });
+  TB_CHECK(first->err, "transfer of tag %u not owned with the queue full answered without PSLVERR", unowned);
+  for (uint32_t word : {unowned | 6u << 13, 700u, 700u | 4096u << 13}) {
+    auto op = env.apb.push(true, F_XFER_CTRL, word);
+    co_await until([op = op.get()] { return op->done; });
+    TB_CHECK(op->err, "XFER_CTRL %08x answered without PSLVERR", word);
+  }
+  co_await check_refusal(env, refuse_word(MB_REQ_XFER, unowned) | 1u << 30, "tag not owned, queue full");
+  auto above = env.apb.push(true, F_CPL_CTRL, 700);
+  co_await until([op = above.get()] { return op->done; });
+  TB_CHECK(above->err, "CPL_CTRL for tag 700 answered without PSLVERR");
+  co_await check_refusal(env, refuse_word(MB_REQ_CPL, 700), "completion of tag 700");
+
+  // Everything drains, and the fifth completion is taken once there is room
+  env.buf.lat_min = 2;
+  env.buf.lat_max = 40;
+  for (unsigned i = 0; i < 4; i++) {
+    co_await read_done_event(env, tags[i]);
+    co_await env.wait_done(cmds[i]);
+  }
+  for (unsigned i = 4; i < 6; i++) {
+    co_await send_identify(env, cmds[i], tags[i]);
+    co_await read_done_event(env, tags[i]);
+    co_await env.apb.write(F_CPL_DW0, 0);
+    co_await expect_taken(env, F_CPL_CTRL, tags[i], "completion after the queue drained");
+    co_await env.wait_done(cmds[i]);
+  }
+  env.fw_evt_mask |= 1u << EV_MB_REFUSED;
+  co_await expect_still(env, 2000, "after the refusals");
+  co_await normal_work(env);
+}
+
 // More admin work than the soak sends on its own, so that many tags are
 // popped and completed while the misuse runs
 static Task<> admin_stream(Env& env, Soak& s, const bool& stop) {

@@ -599,6 +599,79 @@ TB_TEST(mbox_refuse_causes) {
   co_await normal_work(env);
 }
 
+// A controller reset begins under I/O with a back end that holds its
+// answers, so the drain is long. Firmware sends a transfer and a completion
+// for a tag it still owns in the first cycles of the reset. Both are taken,
+// and neither may start: no buffer access to the transfer's range, no host
+// write to the command's page, and no CQE for it.
+TB_TEST(mbox_reset_drain_request) {
+  if (!co_await bringup(env, 2, 64)) co_return;
+  co_await own_mailbox(env, true);
+  auto a = identify(env);
+  env.submit(0, a);
+  int tag = co_await pop_admin(env);
+  if (tag < 0) co_return;
+  a->any_status = true;
+  uint64_t page = a->pages[0];
+  auto written = std::make_shared<uint64_t>(0);
+  auto scoreboard = env.host.on_write;
+  env.host.on_write = [scoreboard, page, w = written.get()](const HostWrite& h) {
+    if ((h.addr & ~4095ull) == page) (*w)++;
+    scoreboard(h);
+  };
+
+  Traffic t;
+  t.queues = {1, 2};
+  t.depth = 24;
+  t.count = 100000;
+  t.max_blocks = 64;
+  auto tr = start_traffic(env, t);
+  co_await cycles(4000);
+  env.be.hold_rsp = true;
+  co_await cycles(500);
+  tr->stop = true;
+  for (unsigned q = 1; q <= 2; q++)
+    for (auto& [cid, c] : env.sq[q].out) c->any_status = true;
+
+  uint64_t addr = FW_STALE + 0x400000;
+  co_await env.apb.write(F_XFER_ADDR_LO, (uint32_t)addr);
+  co_await env.apb.write(F_XFER_ADDR_HI, (uint32_t)(addr >> 32));
+  co_await env.apb.write(F_XFER_OFFSET, 0);
+  co_await env.apb.write(F_XFER_TOTAL, 4096);
+  co_await env.apb.write(F_CPL_DW0, 0xbad00000u);
+  uint32_t cc = co_await env.bar.read(R_CC);
+  auto clear = env.bar.post(R_CC, cc & ~1u);
+  co_await until([op = clear.get()] { return op->done; });
+  uint64_t begun = env.now;
+  co_await expect_taken(env, F_XFER_CTRL, (unsigned)tag | 4096u << 13, "transfer as the reset begins");
+  co_await expect_taken(env, F_CPL_CTRL, (unsigned)tag | Env::MISUSE_STATUS << 17, "completion as the reset begins");
+  note("requests taken %llu cycles after the reset began", (unsigned long long)(env.now - begun));
+
+  co_await cycles(3000);
+  uint32_t ctl = co_await env.apb.read(F_CTL_STATUS);
+  TB_CHECK((ctl & 15) == 8, "CTL_STATUS %03x with the back end holding its answers, expected the drain", ctl);
+  env.be.hold_rsp = false;
+  for (;;) {
+    uint32_t csts = co_await env.bar.read(R_CSTS);
+    if (!(csts & 1)) break;
+    if (env.now - begun > 200000) {
+      fail("CSTS.RDY still set long after CC.EN cleared");
+      co_return;
+    }
+    co_await cycles(50);
+  }
+  TB_CHECK(!a->done, "the Identify completed although its completion came after the reset began");
+  TB_CHECK(*written == 0, "%llu host writes to the Identify's page after the reset began",
+           (unsigned long long)*written);
+  env.forget_controller_state(false);
+  env.host.on_write = scoreboard;
+  uint32_t done = co_await env.apb.read(F_XFER_DONE);
+  TB_CHECK(!(done >> 31), "XFER_DONE reads %08x after the clear", done);
+  co_await expect_still(env, 2000, "after the drain");
+  if (!co_await bringup(env, 2, 64)) co_return;
+  co_await normal_work(env);
+}
+
 // More admin work than the soak sends on its own, so that many tags are
 // popped and completed while the misuse runs
 static Task<> admin_stream(Env& env, Soak& s, const bool& stop) {

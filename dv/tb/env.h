@@ -1091,6 +1091,8 @@ class Env {
       if (gen != reset_gen) continue;
       misuse_sent++;
       misuse_refused += op->err;
+      // The scoreboard checks the held count against the marks it knows
+      if (hold) co_await apb.read(F_MB_STATUS);
     }
   }
   static constexpr uint32_t MISUSE_STATUS = 0x75a;  // vendor specific, no command expects it
@@ -1137,6 +1139,9 @@ class Env {
       m.pop(tag);
     } else if (op.write && op.addr == F_XFER_OFFSET) {
       m.offset = op.data & 0x3ffffc;
+    } else if (!op.write && op.addr == F_MB_STATUS && !m.unsure) {
+      TB_CHECK(((op.rdata >> 16) & 0x7ff) == m.marks(), "MB_STATUS %08x with %u tags marked by MB_HOLD", op.rdata,
+               m.marks());
     } else if (!op.write && op.addr == F_XFER_DONE && (op.rdata >> 31)) {
       unsigned want = m.xfers.empty() ? 1024 : m.xfers.front();
       TB_CHECK(m.done(op.rdata & 1023), "done event %08x, the oldest transfer taken is for tag %u", op.rdata, want);

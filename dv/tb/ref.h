@@ -117,6 +117,7 @@ class RefMailbox {
 
   bool owned[ADMIN_TAGS]{};
   bool popped[ADMIN_TAGS]{};   // handed out since the last clear, owned or not
+  bool marked[ADMIN_TAGS]{};   // MB_HOLD marks
   std::deque<unsigned> xfers;  // tags of taken transfers whose done event firmware has not read
   unsigned cpl_open = 0;       // taken completions whose CQE the host has not seen
   uint32_t offset = 0;         // XFER_OFFSET as last written, all ones when unknown
@@ -136,7 +137,7 @@ class RefMailbox {
   bool refuse_unknown = false, event_unknown = false;
 
   void clear() {
-    for (unsigned t = 0; t < ADMIN_TAGS; t++) owned[t] = popped[t] = false;
+    for (unsigned t = 0; t < ADMIN_TAGS; t++) owned[t] = popped[t] = marked[t] = false;
     xfers.clear();
     cpl_open = 0;
     unsure = false;
@@ -182,9 +183,10 @@ class RefMailbox {
     if (!refused) {
       if (request == MB_REQ_XFER) xfers.push_back(tag);
       if (request == MB_REQ_CPL) {
-        owned[tag] = false;
+        owned[tag] = marked[tag] = false;
         cpl_open++;
       }
+      if (request == MB_REQ_HOLD) marked[tag] = word >> 31;
       return;
     }
     bool other = (request == MB_REQ_XFER && (bad_xfer(word) || xfers.size() >= XFER_SLOTS)) ||
@@ -217,10 +219,15 @@ class RefMailbox {
   void cqe() {
     if (cpl_open) cpl_open--;
   }
+  unsigned marks() const {
+    unsigned n = 0;
+    for (bool m : marked) n += m;
+    return n;
+  }
 
  private:
   void clear_seen() {
-    for (unsigned t = 0; t < ADMIN_TAGS; t++) owned[t] = false;
+    for (unsigned t = 0; t < ADMIN_TAGS; t++) owned[t] = marked[t] = false;
     xfers.clear();
     cpl_open = 0;
   }

@@ -907,10 +907,13 @@ class Env {
 
   // A completion refused while four are queued is sent again once one has
   // gone. Firmware cannot tell that refusal from one for a tag it does not
-  // hold, so it trusts its own record of the tags it holds.
+  // own, so it trusts its own record of the tags it owns. Under heavy I/O on
+  // a slow host a transfer, and the completions queued behind it, can wait
+  // for tens of thousands of cycles, so the bound is long.
   Task<> fw_complete(unsigned tag, unsigned status, uint32_t dw0, unsigned epoch = ~0u) {
     unsigned gen = reset_gen;
-    for (unsigned tries = 0;; tries++) {
+    uint64_t first = now;
+    for (;;) {
       co_await fw_lock();
       if ((epoch != ~0u && epoch != fw_epoch) || gen != reset_gen) {
         fw_busy = false;
@@ -926,8 +929,12 @@ class Env {
       fw_busy = false;
       bool stale = (epoch != ~0u && epoch != fw_epoch) || gen != reset_gen;
       if (!op->err || stale || !ref.mb.owns(tag)) co_return;
-      if (tries == 2000) {
-        fail("CPL_CTRL for held tag %u refused %u times", tag, tries + 1);
+      if (now - first > 400000) {
+        fail("CPL_CTRL for owned tag %u refused for %" PRIu64 " cycles", tag, now - first);
+        std::string xfers;
+        for (unsigned x : ref.mb.xfers) xfers += " " + std::to_string(x);
+        note("%u completions without a CQE, transfers of tags%s without a done event read, %zu host reads open",
+             ref.mb.cpl_open, xfers.c_str(), host.reads_outstanding());
         co_return;
       }
       co_await cycles(32);

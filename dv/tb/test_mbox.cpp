@@ -446,8 +446,8 @@ TB_TEST(mbox_back_to_back) {
 // The acknowledge that ends a controller reset, and then, 0 to 7 cycles
 // after its PREADY, a transfer and a completion for a tag popped before the
 // reset with an MB_POP read between them while another command is queued.
-// Once one of them shows the clear, every later one must, and nothing the
-// reset dropped may move.
+// The clear comes before that PREADY, so all three must show it, and
+// nothing the reset dropped may move.
 TB_TEST(mbox_clear_sweep) {
   env.mb_refusals_ok = true;
   std::string pattern;
@@ -484,9 +484,9 @@ TB_TEST(mbox_clear_sweep) {
     bool after[] = {xfer->err, !(pop->rdata >> 31), cpl->err};
     pattern += " " + std::to_string(delay) + ":";
     for (bool shown : after) pattern += shown ? "c" : "o";
-    for (int k = 0; k < 2; k++)
-      TB_CHECK(!after[k] || after[k + 1], "delay %u: request %d shows the clear and the one after it does not", delay,
-               k);
+    TB_CHECK(after[0] && after[1] && after[2],
+             "delay %u: XFER_CTRL %s, MB_POP %08x, CPL_CTRL %s after the acknowledge", delay,
+             xfer->err ? "refused" : "taken", pop->rdata, cpl->err ? "refused" : "taken");
     if (pop->rdata >> 31)
       TB_CHECK((pop->rdata & 1023) != (unsigned)tag && (pop->rdata & 1023) < RefMailbox::ADMIN_TAGS,
                "delay %u: MB_POP reads %08x, tag %d is owned", delay, pop->rdata, tag);

@@ -1,4 +1,4 @@
-// Mailbox requests for admin tags firmware does not hold
+// Mailbox requests for admin tags firmware does not own
 #include "soak.h"
 
 namespace tb {

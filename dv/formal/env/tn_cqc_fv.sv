@@ -280,9 +280,8 @@ module tn_cqc_fv
     assume (aqa_i.acqs < 12'(SIZE_MAX));
     assume (acq_i[62:BASE_FREE_BITS] == '0);
     if (rst_ni) begin
-      // Admin commands only, CIDs tied to the tag
-      assume (!cinfo_valid_i || (cinfo_i.info.sqid == '0 && cinfo_i.info.cqid == '0
-          && cinfo_i.info.cid == cid_t'(cinfo_i.tag)));
+      // Admin commands only, with any CID, since no check here reads it
+      assume (!cinfo_valid_i || (cinfo_i.info.sqid == '0 && cinfo_i.info.cqid == '0));
       assume (!sqe_valid_i || sqe_i.sqid == '0);
 
       // Head doorbells of CQ 0 after the load, releasing written entries

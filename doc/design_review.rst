@@ -268,3 +268,80 @@ says otherwise.
      - The register file moved to tn_regs_file and the slot-write stage
        to tn_dma_h2c_wr.
      - The whole suite, unchanged
+
+Code review before release
+--------------------------
+
+A read of the release candidate found four more cases. The first three
+were fixed with the tests named here, which fail on the RTL before the fix
+unless the row says otherwise. The fourth is a gap in the proofs, not a
+fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 10 30 14
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - CR-10
+     - The host holds AWREADY low while completions on four vectors queue
+       their messages, then masks the vectors (or raises
+       ``msix_fmask_i``, or clears MSI-X enable). Messages already read
+       out of the table were sent anyway, with no bound on how many, and a
+       message could go to an address the host rewrote while the vector
+       was masked.
+     - interrupt to a stale address
+     - tn_irq checks the vector mask, the function mask and the enable
+       again at the head of its message queue, in the cycle it hands the
+       message to tn_hif. A message that fails sets the PBA bit and is
+       dropped, and the release after unmask reads the table as it then
+       stands. At most two messages past recall reach AW, within the
+       first four AW handshakes after the mask, as the interface
+       specification gives under Masking under traffic.
+     - ``msix_mask_queued`` and ``msix_rewrite_masked`` (fail before),
+       ``collide_msix_mask`` (now checks the bound as a number),
+       ``msix_mask_pulse``
+   * - CR-11
+     - After a pin reset, controller reset or FLR, firmware writes
+       XFER_CTRL for a tag it popped before the reset or never popped. The
+       mailbox took it and moved data between host memory and the buffer
+       from that tag's stale SQE, which can belong to another tenant.
+       CPL_CTRL and MB_HOLD were taken the same way.
+     - data leak between tenants
+     - One flop per admin tag marks the tags firmware owns, from the
+       MB_POP read that hands the tag out to its accepted CPL_CTRL. The
+       controller clear and ``rst_ni`` clear them. A request for a tag not
+       owned gets PSLVERR, is recorded in MB_REFUSE and sets EVT_STATUS
+       bit 10.
+     - ``mbox_unowned_tags``, ``mbox_stale_pin``, ``mbox_stale_cc``,
+       ``mbox_stale_flr``, ``mbox_done_tag``, ``mbox_misuse_mix`` (random
+       misuse with data checked), ``mbox_clear_sweep``, ``cmd_mbox_answer``
+   * - CR-12
+     - The netlist is started from unknown state. The owed-byte counter of
+       tn_dma_c2h adds a length read from an unwritten, unreset FIFO entry
+       behind a select, and synthesis merged the select into the adder, so
+       ``qactive_o`` was unknown from the third cycle after reset and
+       ``aspm_idle_o`` from the eleventh.
+     - sign-off (unknown power handshake)
+     - The control fields of the tn_dma_c2h burst and ready FIFOs, the
+       burst length and last flag, and the host read length of
+       tn_dma_h2c, tn_prp_list and tn_sqf sit in flops with a reset
+       (``RESET_MASK`` of ``tn_fifo``). The other cases of the pattern are
+       listed in Synthesis and layout (Control state from unwritten
+       storage). ``gl_reset_check`` now also fails on any flop with reset
+       or clock gate enable still unknown.
+     - ``make synth`` (``gl_reset_check``), ``make gl_test``
+   * - CR-13
+     - The tag-life chain (every fetched command completes exactly once,
+       with its own SQID and CID) holds to 10 cycles, because
+       ``cmd_tag_life``, ``cq_cpl_once`` and ``qtab_cq_slot`` are bounded.
+     - proof gap
+     - One more attempt at complete proofs: k-induction over tn_cq stage
+       invariants on its steady path, and PDR on the other two. None
+       closed. The harnesses now let CIDs differ from tags, and the tn_cq
+       invariants run as assertions in simulation.
+     - ``make formal`` (``cq_cpl_once``, ``cq_cpl_once_steady``,
+       ``cmd_tag_life``, ``qtab_cq_slot``), Formal proofs (Depths)

@@ -72,12 +72,57 @@ A message is one host write of a single beat that carries Message Data in
 the four byte lanes addressed by Message Address. It is sent only after the
 CQE that caused it. A message uses the table entry as it stands when the
 message is read out of the table. A write to the entry in that same cycle or
-later changes only later messages, and a vector masked after its message was
-read out still sends that message. The host should therefore mask a vector
+later changes only later messages. The host should therefore mask a vector
 while it rewrites the entry.
 
-The PBA bit of a vector is set when a message for it is held back because
-the vector is masked, the function is masked or MSI-X is disabled. When the
-vector becomes deliverable again, the held message is sent once and the bit
-is cleared. Several held messages of one vector are sent as that one
-message.
+A vector can signal only while its mask bit is clear, ``msix_en_i`` is high
+and ``msix_fmask_i`` is low. Each message is checked twice, when it is read
+out of the table and again when it is handed to the host write queue. A
+message that fails either check is held back, which sets the PBA bit of its
+vector, and the message itself is dropped. A message that was masked at any
+time between the two checks is held back even if the mask has been cleared
+again, because the entry may have been rewritten in between. When the vector
+can signal again, one message is sent and the bit is cleared. That message
+is read from the table as it then stands, so an entry rewritten while the
+vector was masked is seen. Several held messages of one vector are sent as
+that one message.
+
+Masking under traffic
+~~~~~~~~~~~~~~~~~~~~~
+
+A message that the host write queue has taken is past recall. The queue
+holds at most four host writes of any kind (data, CQE or MSI-X) that have
+not yet had their AW handshake, so a mask can leave up to four messages
+already on their way. We count them from cycle S, which is fixed by the port
+event that masks:
+
+===================================  =========================================
+Event                                Cycle S
+===================================  =========================================
+Vector Control write with Mask = 1   The first cycle in which the B response
+                                     of that write is valid
+``msix_fmask_i`` rises               The cycle after the first rising edge of
+                                     ``clk_i`` that samples it high
+``msix_en_i`` falls                  The cycle after the first rising edge of
+                                     ``clk_i`` that samples it low
+===================================  =========================================
+
+While the mask stays, at most four messages of the masked vector have their
+AW handshake in cycle S or later. After the function mask or the enable, it
+is at most four messages in all. Each of them is among the first four AW
+handshakes of any kind from cycle S on, and no later AW carries a message of
+a masked vector. The host can hold AWREADY low for as long as it likes, so
+the bound is a count of AW handshakes. With AWREADY high from cycle S on,
+they all leave by cycle S + 3, unless AWVALID is held back because 1,023
+host writes are waiting for their B responses.
+
+For example, a host holds AWREADY low while four messages of vector 3 wait
+in the write queue, and masks vector 3. The next four AW handshakes carry
+those messages, and the PBA bit of vector 3 stays clear, because each
+message was sent. A fifth message of vector 3 that was read out of the table
+before the mask is held back at its second check and sets the bit.
+
+Every message read out of the table thus either reaches AW or sets its PBA
+bit. A message held at the second check sets the bit only once the messages
+queued ahead of it in the block have been handed to the write queue, so a
+PBA read soon after the mask can still find the bit clear.

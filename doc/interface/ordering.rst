@@ -119,9 +119,15 @@ message on that vector         table entry held when tn_irq read it out for
                                AXI4-Lite before the triggering CQE was issued
                                is always seen. For a write that lands later
                                the order is free.
-Vector mask set and a message  The mask is checked when the message is read
-on that vector                 out. A masked message is held, sets the PBA
-                               bit and is sent once the vector is unmasked.
+Vector or function mask and    The mask is checked when the message is read
+a message on that vector       out and again when it is handed to the host
+                               write queue. A message that fails either
+                               check sets the PBA bit, and one message read
+                               from the table as it then stands is sent once
+                               the vector can signal again. A message that
+                               the write queue has already taken still goes
+                               out, within the bound given under Masking
+                               under traffic.
 Firmware queue table write     They take effect in the order the queue table
 and traffic on that queue      receives them, as given under Queue tables.
                                Firmware deletes a queue only once the host

@@ -92,9 +92,11 @@ Masking under traffic
 
 A message that the host write queue has taken is past recall. The queue
 holds at most four host writes of any kind (data, CQE or MSI-X) that have
-not yet had their AW handshake, so a mask can leave up to four messages
-already on their way. We count them from cycle S, which is fixed by the port
-event that masks:
+not yet had their AW handshake. At most two of them can be messages, because
+a message is handed over only while the block has room for its data beat in
+a two-entry buffer, and the queue takes that beat only after the message's
+AW handshake. We count from cycle S, which is fixed by the port event that
+masks:
 
 ===================================  =========================================
 Event                                Cycle S
@@ -107,22 +109,23 @@ Vector Control write with Mask = 1   The first cycle in which the B response
                                      ``clk_i`` that samples it low
 ===================================  =========================================
 
-While the mask stays, at most four messages of the masked vector have their
+While the mask stays, at most two messages of the masked vector have their
 AW handshake in cycle S or later. After the function mask or the enable, it
-is at most four messages in all. Each of them is among the first four AW
+is at most two messages in all. Each of them is among the first four AW
 handshakes of any kind from cycle S on, and no later AW carries a message of
 a masked vector. The host can hold AWREADY low for as long as it likes, so
 the bound is a count of AW handshakes. With AWREADY high from cycle S on,
 they all leave by cycle S + 3, unless AWVALID is held back because 1,023
 host writes are waiting for their B responses.
 
-For example, a host holds AWREADY low while four messages of vector 3 wait
-in the write queue, and masks vector 3. The next four AW handshakes carry
-those messages, and the PBA bit of vector 3 stays clear, because each
-message was sent. A fifth message of vector 3 that was read out of the table
-before the mask is held back at its second check and sets the bit.
+For example, a host holds AWREADY low while two data writes and then two
+messages of vector 3 wait in the write queue, and masks vector 3. The third
+and fourth AW handshakes from cycle S on carry those two messages, which
+leave the PBA bit of vector 3 clear. A third message of vector 3 that was
+read out of the table before the mask is held back at its second check and
+sets the bit.
 
-Every message read out of the table thus either reaches AW or sets its PBA
-bit. A message held at the second check sets the bit only once the messages
+Outside a controller reset or FLR, every message read out of the table thus
+either reaches AW or sets its PBA bit. A message held at the second check sets the bit only once the messages
 queued ahead of it in the block have been handed to the write queue, so a
 PBA read soon after the mask can still find the bit clear.

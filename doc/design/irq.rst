@@ -48,8 +48,8 @@ A release or an expiry always fires. A CQE fires or is counted, as described
 under coalescing. A vector that fires is deliverable when its mask bit is
 clear, MSI-X is enabled and the function is not masked. A deliverable vector
 reads its table entry in the same cycle, and the entry goes into a
-four-message queue the next cycle. A vector that is not deliverable sets its
-PBA bit instead and nothing is read.
+four-message queue the next cycle, tagged with its vector. A vector that is
+not deliverable sets its PBA bit instead and nothing is read.
 
 The head of the queue becomes a ``hwr`` request with ``len`` 0 and the
 address ``{addr_hi, addr_lo[31:2], 2'b00}``. Its beat carries Message Data in
@@ -119,11 +119,62 @@ deliverable (a host write clears its mask bit, or the function mask clears,
 or MSI-X is enabled) the release source sends the message once and clears
 the bit. Releases go out lowest vector first and ahead of new CQEs.
 
-The mask is sampled when the event is taken. A message already read out of
-the table is sent even if the vector is masked a cycle later. A CQE taken in
-the same cycle as a host write that masks its vector uses the old mask
-value, and one taken in the cycle of a write that unmasks it is held and then
-released at once.
+The mask is sampled when the event is taken. A CQE taken in the same cycle
+as a host write that masks its vector uses the old mask value, and one taken
+in the cycle of a write that unmasks it is held and then released at once.
+
+Masks that arrive while a message is queued
+"""""""""""""""""""""""""""""""""""""""""""
+
+A message spends at least two cycles between its table read and tn_hif, and
+many more when tn_hif is busy, so we check the mask a second time at the head
+of the queue, in the cycle the request is offered. Each queue entry and the
+message stage carry a held flag. It is set when a Vector Control write sets
+the mask of the entry's vector, when ``flr_clr_i`` masks every vector, or in
+any cycle in which MSI-X is off or the function is masked. Once set it stays
+set, even if the vector is unmasked again before the entry reaches the head,
+because the host may have rewritten the entry in between and the message we
+hold would carry stale address or data.
+
+The head is offered on ``hwr`` only while its flag is clear and the
+registered enable and function mask allow it. A head with its flag set is
+dropped in that cycle without a handshake, its beat is never pushed, and it
+sets its vector's PBA bit. The release path then sends one message built from
+the table as it stands once the vector is deliverable again. A request that
+tn_hif has not yet taken is withdrawn this way, which is the one case in
+which ``hwr_valid_o`` falls without a handshake. tn_hif keeps no state for a
+request it has not accepted, so it does not mind. A message tn_hif has taken
+is past recall.
+
+The flag follows mask writes by comparing the written vector with the vector
+of each of the five messages in flight, so the head check needs no 129-to-1
+select of the mask flops and ``hwr_valid_o`` comes from a few flops. A mask
+that tn_irq takes in cycle ``t`` stops the handshake from cycle ``t + 1``,
+the first cycle in which ``mask_q`` shows it, and the host sees the B
+response of that write in cycle ``t + 3``. A side-band change sampled at an
+edge stops the handshake in the cycle after that edge, as ``en_q`` and
+``fmask_q`` do.
+
+Some cases we thought through:
+
+- A drop and a release of the same vector in one cycle. The release reads
+  the table afresh and so covers the dropped message, so the clear of the
+  PBA bit wins over the set.
+- A drop and a CQE or expiry on the same vector in one cycle. Both set the
+  PBA bit if the vector is blocked. If it is deliverable again, the CQE's
+  message goes out and the PBA bit releases one more message later, which
+  the host sees as an extra interrupt, never a lost one.
+- Coalescing counts are cleared when a vector fires, before the message is
+  queued, so a drop does not touch them. The PBA bit stands in for every CQE
+  the message covered.
+- During ``stop_i`` a queued message can still be dropped and set its PBA
+  bit, although no release runs until the clear. The PBA bit survives a
+  controller reset, so the message is sent after it.
+- FLR raises ``clr_i`` with ``flr_clr_i``, which empties the queue and the
+  PBA in the same cycle, so nothing is dropped into the PBA then.
+- A held head drops in one cycle, so the queue never waits on a masked
+  vector, and ``busy_o`` and ``idle_o`` need no new term. A drop whose vector
+  is deliverable again shows up as a releasable message.
 
 Register access
 ^^^^^^^^^^^^^^^
@@ -182,13 +233,15 @@ clr_i          Counts, tick counter, scanner and the message queue are reset,
                is still sent when its vector is unmasked.
 stop_i         High from the first cycle of a controller reset or FLR to its
                clear (CSTS.RDY and not ``cpl_en``). No release, expiry or
-               CQE fires, so no message is read out and no PBA bit is set.
-               Timers stay open until the clear drops them, and a CQE event
-               that tn_cq has already raised is taken and dropped.
+               CQE fires, so no message is read out, and a PBA bit is set
+               only by a queued message dropped under a mask. Timers stay
+               open until the clear drops them, and a CQE event that tn_cq
+               has already raised is taken and dropped.
 =============  ===============================================================
 
 A message already in the queue when ``stop_i`` rises still goes to tn_hif,
-which answers it before the reset goes quiet. The stop matters when firmware
+unless its vector is masked first, and tn_hif answers it before the reset
+goes quiet. The stop matters when firmware
 is slow to acknowledge the reset, because a timer opened just before the reset
 would otherwise end while the reset waits and send its message. An FLR must raise ``clr_i`` in the same cycle as ``flr_clr_i``, or
 the coalescing state survives it. The message queue is only reset by ``clr_i``,
@@ -219,7 +272,16 @@ Checks
 ========================  ==================================================
 Assertion                 Property
 ========================  ==================================================
-HwrStable, HwrbStable     Request and beat held until accepted
+HwrStable                 Request held with its payload until accepted,
+                          unless it is withdrawn by a drop
+HwrbStable                Beat held until accepted
+HandOffUnmasked           A message taken by tn_hif has its vector
+                          unmasked, MSI-X enabled and the function
+                          unmasked, as ``mask_q``, ``en_q`` and
+                          ``fmask_q`` show in that cycle
+HeadUnheldUnmasked        A head whose held flag is clear has its vector
+                          unmasked
+DropOnlyWithheld          A dropped head is never offered to tn_hif
 SendOnlyDeliverable       A table read for a message only for an unmasked
                           vector with MSI-X enabled and the function unmasked
 ReleaseOnlyPending        A release only for a vector with its PBA bit set

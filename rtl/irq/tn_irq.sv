@@ -3,9 +3,11 @@
 // A CQE event, a coalescing timer that ran out, or a held message whose
 // vector became deliverable picks one vector a cycle. A vector that may not
 // signal sets its PBA bit, and otherwise its table entry is read and the
-// message goes to tn_hif as a one-beat write. Host and firmware registers
-// share the table RAM read port with the message path, and a register read
-// wins that cycle.
+// message waits in a short queue for tn_hif. Each queued message watches the
+// mask events of its own vector, and one that was masked while it waited is
+// dropped at the head and leaves its PBA bit set instead. Host and firmware
+// registers share the table RAM read port with the message path, and a
+// register read wins that cycle.
 module tn_irq
   import tn_pkg::*;
   import tn_irq_pkg::*;
@@ -52,6 +54,7 @@ module tn_irq
 
   localparam int unsigned VEC_WORDS = (NUM_VEC + 31) / 32;
   localparam int unsigned MSG_DEPTH = 4;
+  localparam int unsigned MSG_PTR_W = $clog2(MSG_DEPTH);
   localparam int unsigned MSG_CNT_W = $clog2(MSG_DEPTH + 1);
   localparam int unsigned LANE_W = $clog2(STRB_W / 4);
 
@@ -62,6 +65,7 @@ module tn_irq
   localparam logic [1:0] WORD_CTRL = 2'd3;
 
   typedef struct packed {
+    vidx_t       vec;
     logic [31:0] addr_hi;
     logic [29:0] addr_lo;
     logic [31:0] data;
@@ -213,6 +217,8 @@ module tn_irq
   logic fire_blocked;
   logic send;
   logic s1_valid_q;
+  vidx_t s1_vec_q;
+  logic s1_held_q;
   logic [MSG_CNT_W-1:0] msg_count;
   logic timer_open;
 
@@ -324,37 +330,119 @@ module tn_irq
   // ------------------------------------------------------------------
   msg_t msg_in;
   msg_t msg_head;
+  msg_t msg_q[MSG_DEPTH];
+  logic [MSG_DEPTH-1:0] msg_held_q, msg_held_d;
+  logic [MSG_PTR_W-1:0] msg_wptr_q, msg_wptr_d;
+  logic [MSG_PTR_W-1:0] msg_rptr_q, msg_rptr_d;
+  logic [MSG_CNT_W-1:0] msg_count_q, msg_count_d;
   logic msg_valid;
   logic msg_in_ready;
+  logic msg_push;
   logic msg_pop;
+  logic msg_send;
+  logic msg_drop;
+  logic head_withheld;
+  logic mask_set;
+  logic s1_held_d;
   logic beat_in_ready;
   beat_t beat_in;
   beat_t beat_head;
   logic beat_valid;
   logic [1:0] beat_count;
 
-  assign msg_in = '{addr_hi: table_addr_hi, addr_lo: table_addr_lo[31:2], data: table_data};
+  assign msg_in = '{
+          vec: s1_vec_q,
+          addr_hi: table_addr_hi,
+          addr_lo: table_addr_lo[31:2],
+          data: table_data
+      };
 
-  tn_fifo #(
-      .WIDTH($bits(msg_t)),
-      .DEPTH(MSG_DEPTH)
-  ) u_msg_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clr_i      (clr_i),
-      .in_valid_i (s1_valid_q),
-      .in_ready_o (msg_in_ready),
-      .in_data_i  (msg_in),
-      .out_valid_o(msg_valid),
-      .out_ready_i(msg_pop),
-      .out_data_o (msg_head),
-      .count_o    (msg_count)
-  );
+  // Mask events, as seen by a message of one vector
+  assign mask_set = rb_take && rb_req_i.write && (rb_target == RB_CTRL) && rb_req_i.wdata[0];
 
-  // The request goes out only when its beat has a place to wait
-  assign hwr_valid_o = msg_valid && beat_in_ready;
+  function automatic logic masked_now(vidx_t vec);
+    return flr_clr_i || (mask_set && (rb_vec == vec));
+  endfunction
+
+  // A message read out this cycle was deliverable, so only a mask written in
+  // the same cycle can catch it before it enters the queue.
+  assign s1_held_d = masked_now(fire_vec);
+
+  assign msg_count = msg_count_q;
+  assign msg_valid = (msg_count_q != '0);
+  assign msg_in_ready = (msg_count_q != MSG_CNT_W'(MSG_DEPTH));
+  assign msg_push = s1_valid_q && msg_in_ready;
+  assign msg_head = msg_q[msg_rptr_q];
+
+  // The held flag stays set once the vector has been masked, even if it is
+  // unmasked again, because the host may have rewritten the entry meanwhile.
+  always_comb begin
+    msg_held_d = msg_held_q;
+    for (int i = 0; i < int'(MSG_DEPTH); i++) begin
+      if (msg_held_q[i] || !deliver_ok || masked_now(msg_q[i].vec)) begin
+        msg_held_d[i] = 1'b1;
+      end
+    end
+    if (msg_push) begin
+      msg_held_d[msg_wptr_q] = s1_held_q || !deliver_ok || masked_now(s1_vec_q);
+    end
+  end
+
+  // Head check, the last point before tn_hif takes the message
+  assign head_withheld = msg_held_q[msg_rptr_q] || !deliver_ok;
+  assign msg_drop = msg_valid && head_withheld;
+  assign msg_pop = msg_send || msg_drop;
+
+  always_comb begin
+    msg_wptr_d  = msg_wptr_q;
+    msg_rptr_d  = msg_rptr_q;
+    msg_count_d = msg_count_q;
+    if (msg_push) begin
+      msg_wptr_d = (msg_wptr_q == MSG_PTR_W'(MSG_DEPTH - 1)) ? '0 : msg_wptr_q + 1'b1;
+    end
+    if (msg_pop) begin
+      msg_rptr_d = (msg_rptr_q == MSG_PTR_W'(MSG_DEPTH - 1)) ? '0 : msg_rptr_q + 1'b1;
+    end
+    case ({
+      msg_push, msg_pop
+    })
+      2'b10:   msg_count_d = msg_count_q + 1'b1;
+      2'b01:   msg_count_d = msg_count_q - 1'b1;
+      default: msg_count_d = msg_count_q;
+    endcase
+    if (clr_i) begin
+      msg_wptr_d  = '0;
+      msg_rptr_d  = '0;
+      msg_count_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      msg_wptr_q  <= '0;
+      msg_rptr_q  <= '0;
+      msg_count_q <= '0;
+      msg_held_q  <= '0;
+    end else begin
+      msg_wptr_q  <= msg_wptr_d;
+      msg_rptr_q  <= msg_rptr_d;
+      msg_count_q <= msg_count_d;
+      msg_held_q  <= msg_held_d;
+    end
+  end
+
+  // Message storage needs no reset
+  always_ff @(posedge clk_i) begin
+    if (msg_push) begin
+      msg_q[msg_wptr_q] <= msg_in;
+    end
+  end
+
+  // The request goes out only when its beat has a place to wait. It is
+  // withdrawn if its vector is masked while tn_hif holds it off.
+  assign hwr_valid_o = msg_valid && !head_withheld && beat_in_ready;
   assign hwr_o = '{addr: {msg_head.addr_hi, msg_head.addr_lo, 2'b00}, len: '0};
-  assign msg_pop = hwr_valid_o && hwr_ready_i;
+  assign msg_send = hwr_valid_o && hwr_ready_i;
 
   assign beat_in = '{lane: msg_head.addr_lo[LANE_W-1:0], data: msg_head.data};
 
@@ -365,7 +453,7 @@ module tn_irq
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clr_i      (clr_i),
-      .in_valid_i (msg_pop),
+      .in_valid_i (msg_send),
       .in_ready_o (beat_in_ready),
       .in_data_i  (beat_in),
       .out_valid_o(beat_valid),
@@ -388,6 +476,12 @@ module tn_irq
     mask_d = mask_q;
     pba_d = pba_q;
     vec_cd_d = vec_cd_q;
+
+    // A release of the vector being dropped covers the dropped message,
+    // because it reads the table afresh, so the clear wins.
+    if (msg_drop) begin
+      pba_d[msg_head.vec] = 1'b1;
+    end
 
     if (take_release) begin
       pba_d[release_vec] = 1'b0;
@@ -423,6 +517,8 @@ module tn_irq
       en_q <= 1'b0;
       fmask_q <= 1'b0;
       s1_valid_q <= 1'b0;
+      s1_vec_q <= '0;
+      s1_held_q <= 1'b0;
       rb_hold_q <= 1'b0;
       rb_rsp_valid_q <= 1'b0;
       rsp_table_read_q <= 1'b0;
@@ -438,6 +534,8 @@ module tn_irq
       en_q <= msix_en_i;
       fmask_q <= msix_fmask_i;
       s1_valid_q <= send && !clr_i;
+      s1_vec_q <= fire_vec;
+      s1_held_q <= s1_held_d;
       rb_hold_q <= rb_take;
       rb_rsp_valid_q <= rb_hold_q;
       if (rb_take) begin
@@ -483,8 +581,14 @@ module tn_irq
   // Checks
   // ------------------------------------------------------------------
   // A controller clear empties tn_hif in the same cycle, so it may drop a message
-  `TN_ASSERT_HANDSHAKE(HwrStable, hwr_valid_o, hwr_ready_i, hwr_o, clk_i, rst_ni && !clr_i)
   `TN_ASSERT_HANDSHAKE(HwrbStable, hwrb_valid_o, hwrb_ready_i, hwrb_o, clk_i, rst_ni && !clr_i)
+
+  // No message of a masked vector, a masked function or with MSI-X off goes to tn_hif
+  `TN_ASSERT_IMPL(HandOffUnmasked, msg_send, !mask_q[msg_head.vec] && en_q && !fmask_q, clk_i,
+                  rst_ni)
+  `TN_ASSERT_IMPL(HeadUnheldUnmasked, msg_valid && !head_withheld, !mask_q[msg_head.vec], clk_i,
+                  rst_ni)
+  `TN_ASSERT_IMPL(DropOnlyWithheld, msg_drop, !msg_send && !hwr_valid_o, clk_i, rst_ni)
   `TN_ASSERT_IMPL(IrqVecInRange, irq_valid_i, int'(irq_i) < int'(NUM_VEC), clk_i, rst_ni)
   `TN_ASSERT_IMPL(MsgNoOverflow, s1_valid_q, msg_in_ready, clk_i, rst_ni)
   `TN_ASSERT_IMPL(SendOnlyDeliverable, send, !mask_q[fire_vec] && deliver_ok, clk_i, rst_ni)
@@ -496,8 +600,31 @@ module tn_irq
   `TN_ASSERT_IMPL(NoMessageWhileRamRetained, ret_i, !table_re && !table_write, clk_i, rst_ni)
 
   `TN_COVER(MessageHeld, fire && fire_blocked, clk_i, rst_ni)
+  `TN_COVER(QueuedMessageDropped, msg_drop, clk_i, rst_ni)
+  `TN_COVER(DropMeetsRelease, msg_drop && take_release && (release_vec == msg_head.vec), clk_i,
+            rst_ni)
   `TN_COVER(MessageReleased, take_release, clk_i, rst_ni)
   `TN_COVER(TableReadMeetsMessage, rb_table_read && (release_any || expire_valid || irq_valid_i),
             clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // A request not taken stays with its payload, unless its vector was masked
+  logic hwr_wait_q;
+  hwr_req_t hwr_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hwr_wait_q <= 1'b0;
+      hwr_last_q <= '0;
+    end else begin
+      hwr_wait_q <= hwr_valid_o && !hwr_ready_i && !clr_i;
+      hwr_last_q <= hwr_o;
+    end
+  end
+
+  `TN_ASSERT_IMPL(HwrStable, hwr_wait_q, msg_drop || (hwr_valid_o && (hwr_o == hwr_last_q)), clk_i,
+                  rst_ni && !clr_i)
+  `TN_COVER(RequestWithdrawn, hwr_wait_q && msg_drop, clk_i, rst_ni)
+`endif
 
 endmodule

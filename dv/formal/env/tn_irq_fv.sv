@@ -89,11 +89,42 @@ module tn_irq_fv
 
   assign expire_open = !u_irq.u_coal.expire_q || u_irq.u_coal.count_q[u_irq.u_coal.expire_vec_q] != '0;
 
+  // A message goes to tn_hif only while its vector, the function and MSI-X
+  // let it signal, as tn_irq sees them in that cycle
+  logic hand_off_ok;
+
+  assign hand_off_ok = !(hwr_valid && hwr_ready_i)
+      || (!u_irq.mask_q[u_irq.msg_head.vec] && u_irq.en_q && !u_irq.fmask_q);
+
+  // Induction strengthening: a queued message not yet marked held has its
+  // vector unmasked
+  logic queue_held_ok;
+  logic s1_held_ok;
+
+  always_comb begin
+    queue_held_ok = 1'b1;
+    for (int unsigned k = 0; k < 4; k++) begin
+      if (k < 32'(u_irq.msg_count)) begin
+        if (!u_irq.msg_held_q[u_irq.msg_rptr_q+2'(k)]
+            && u_irq.mask_q[u_irq.msg_q[u_irq.msg_rptr_q+2'(k)].vec]) begin
+          queue_held_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign s1_held_ok = !u_irq.s1_valid_q || u_irq.s1_held_q || !u_irq.mask_q[u_irq.s1_vec_q];
+
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       CreditCoversHeld : assert (u_chk.credit_q >= 12'(held));
       ExpireOnOpenTimer : assert (expire_open);
       MsgFifoInRange : assert (32'(u_irq.msg_count) <= 4);
+      HandOffUnmasked : assert (hand_off_ok);
+      QueuePointersAgree : assert (u_irq.msg_wptr_q == u_irq.msg_rptr_q + 2'(u_irq.msg_count));
+      QueueHeldCoversMask : assert (queue_held_ok);
+      StageHeldCoversMask : assert (s1_held_ok);
+      CoverMessageDropped : cover (u_irq.msg_drop);
     end
   end
 

@@ -60,6 +60,7 @@ class HostAxi {
   unsigned wlat_min = 20, wlat_max = 120;
   double bp = 0.0;  // chance a ready or valid is held back in a cycle
   bool hold_ar = false;  // ARREADY held low
+  bool hold_aw = false;  // AWREADY held low
   std::function<HResp(uint64_t addr)> inject;
   std::function<bool(uint64_t addr)> hold_read;  // hold back matching responses
   std::function<void(const HostRead&)> on_ar;
@@ -223,7 +224,7 @@ class HostAxi {
   void post_edge(uint64_t now) {
     Vtn_top* t = top;
     ready_ar_ = !hold_ar && !chance(bp);
-    ready_aw_ = !chance(bp);
+    ready_aw_ = !hold_aw && !chance(bp);
     ready_w_ = !chance(bp);
     t->m_host_arready_i = ready_ar_;
     t->m_host_awready_i = ready_aw_;

@@ -378,6 +378,7 @@ struct RegOp {
   bool done = false, err = false;
   uint32_t rdata = 0;
   uint64_t accepted = 0, finished = 0;
+  uint64_t b_valid = 0;  // first cycle the B response was valid
   bool aw_taken = false, w_taken = false;
 };
 using RegOpP = std::shared_ptr<RegOp>;
@@ -389,8 +390,17 @@ class AxilMaster {
   double bp = 0.0;
   bool pipelined = false;  // present the next write before the last B returns
   std::function<void(const RegOp&)> on_write_accept;
+  std::function<void(const RegOp&)> on_write_b;
 
   explicit AxilMaster(Vtn_top* t) : top(t) {}
+
+  // Called before any model samples the edge, so that a change timed by the
+  // B response is known to the checks of that same edge
+  void note_b(uint64_t now) {
+    if (!top->s_axil_bvalid_o || wq_.empty() || wq_.front()->b_valid) return;
+    wq_.front()->b_valid = now;
+    if (on_write_b) on_write_b(*wq_.front());
+  }
 
   RegOpP push(bool write, uint32_t addr, uint32_t data, uint32_t strb = 0xf) {
     auto op = std::make_shared<RegOp>();

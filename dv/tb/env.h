@@ -18,6 +18,15 @@ constexpr uint64_t DATA_REGION = 0x0000300000000000ull;
 constexpr uint64_t LIST_REGION = 0x0000400000000000ull;
 constexpr uint64_t REGION_SIZE = 0x0000100000000000ull;
 constexpr uint64_t MSIX_BASE = 0xfee00000ull;
+// A test may move a vector's Message Address to MSIX_BASE + 0x1000 k + 4v,
+// with k up to 15 and any high word below 0x100
+constexpr uint64_t MSIX_SPAN = 0x10000;
+inline int msix_vector_of(uint64_t a) {
+  uint64_t low = a & 0xffffffffull;
+  if ((a >> 32) >= 0x100 || low < MSIX_BASE || low >= MSIX_BASE + MSIX_SPAN || (low & 0xfff) >= 4 * NUM_QUEUES)
+    return -1;
+  return (int)((low & 0xfff) / 4);
+}
 
 // Buffer map
 constexpr uint64_t SLOT_BASE = 0x1000000000ull;
@@ -143,6 +152,10 @@ class Env {
   // message through for this many cycles after the mask
   uint64_t mask_grace = 0;
   uint64_t msix_mask_at[NUM_QUEUES]{}, msix_pins_at = 0;
+  // Every message judged by the reference model's MSI-X rules, which hold
+  // only with coalescing off
+  bool msix_ref_checks = false;
+  std::function<void(unsigned vector, const HostWrite& w, uint64_t addr, uint32_t data)> on_msix_write;
   // A message with no CQE since the last one that the test allows, such as
   // the timer of CQEs that a held message released early already covered
   std::function<bool(unsigned v)> msix_spare;
@@ -201,6 +214,10 @@ class Env {
     host.on_rdone = [this](const HostRead& r) { on_host_rdone(r); };
     host.on_write = [this](const HostWrite& w) { on_host_write(w); };
     bar.on_write_accept = [this](const RegOp& op) { on_bar_write(op); };
+    bar.on_write_b = [this](const RegOp& op) {
+      if (op.addr >= 0x2000 && op.addr < 0x2000 + 16 * NUM_QUEUES && (op.addr & 15) == 12 && (op.data & 1))
+        ref.msix.write((op.addr - 0x2000) / 16, 3, op.data, now);
+    };
     be.on_desc = [this](const BeDesc& d) { on_be_desc(d); };
     be.on_rsp = [this](const BeDesc& d, unsigned s) {
       rsp_cycle_[d.tag] = now;
@@ -273,12 +290,16 @@ class Env {
     top->eval();
     bool msix_off = top->msix_fmask_i || !top->msix_en_i;
     if (msix_off != msix_off_changes_.rbegin()->second) msix_off_changes_[now] = msix_off;
+    if (top->m_host_awready_i != awready_changes_.rbegin()->second) awready_changes_[now] = top->m_host_awready_i;
+    // The side band counts from the cycle after the edge that samples it
+    if (!in_reset) ref.msix.pins(top->msix_fmask_i, top->msix_en_i, now + 1);
     if (check_reset_ports && in_reset && !top->rst_ni && now > 0) check_reset_outputs();
     if (!in_reset) qc.step(now);
     bool stopped = qc.clock_stopped();
     // With the instance clock stopped no transfer can complete, but the
     // peers keep their own clocks and go on driving their valids
     if (!in_reset && !stopped) {
+      bar.note_b(now);
       host.pre_edge(now);
       buf.pre_edge(now);
       be.pre_edge(now);
@@ -358,8 +379,10 @@ class Env {
       msix_pending_cqe[v] = 0;
       msix_held[v] = false;
     }
-    if (hard)
+    if (hard) {
       for (auto& m : msix_masked) m = true;
+      ref.msix.reset(now);
+    }
     fw_epoch++;
     tag_cmd_.clear();
     page_owner_.clear();
@@ -1096,10 +1119,14 @@ class Env {
           s.rung_tail = value;
         }
       }
-    } else if (a >= 0x2000 && a < 0x2000 + 16 * NUM_QUEUES && (a & 15) == 12) {
+    } else if (a >= 0x2000 && a < 0x2000 + 16 * NUM_QUEUES) {
       unsigned v = (a - 0x2000) / 16;
-      if ((op.data & 1) && !msix_masked[v]) msix_mask_at[v] = now;
-      msix_masked[v] = op.data & 1;
+      // A mask counts from its B response, an unmask from now
+      if ((a & 15) != 12 || !(op.data & 1)) ref.msix.write(v, (a & 15) / 4, op.data, now);
+      if ((a & 15) == 12) {
+        if ((op.data & 1) && !msix_masked[v]) msix_mask_at[v] = now;
+        msix_masked[v] = op.data & 1;
+      }
     }
   }
 
@@ -1210,22 +1237,36 @@ class Env {
     for (size_t b = 0; b < w.data.size(); b++)
       for (int i = 0; i < 32; i++)
         if ((w.strb[b] >> i) & 1) bytes.push_back({start + 32 * b + i, w.data[b][i]});
+    aw_log.push_back(w.aw_cycle);
+    ref.msix.aw(w.aw_cycle);
     if (bytes.empty()) return;
     uint64_t a0 = bytes.front().first;
 
     bool quiet = w.aw_cycle >= quiet_from;
-    if (a0 >= MSIX_BASE && a0 < MSIX_BASE + 4 * NUM_QUEUES) {
+    if (msix_vector_of(a0) >= 0) {
       TB_CHECK(!quiet, "MSI-X write issued after the reset started");
-      unsigned v = (a0 - MSIX_BASE) / 4;
-      // A message already on AW when the mask arrives may go. A mask seen
-      // one edge earlier must hold it back.
-      TB_CHECK(w.presented == 0 || !msix_off_at(w.presented - 1) || w.presented < msix_pins_at + mask_grace,
-               "MSI-X message for vector %u presented on AW @%" PRIu64 " after msix_fmask_i rose or msix_en_i fell",
-               (unsigned)((a0 - MSIX_BASE) / 4), w.presented);
+      unsigned v = msix_vector_of(a0);
+      // A message the host write queue had already taken may still go out
+      // after the side band masks it, within the late limits counted from
+      // the cycle after the edge that sampled the pins
+      if (w.aw_cycle > 0 && msix_off_at(w.aw_cycle - 1) && w.aw_cycle >= msix_pins_at + mask_grace) {
+        uint64_t s = msix_off_since(w.aw_cycle - 1) + 1;
+        unsigned rank = aw_rank(s, w.aw_cycle);
+        TB_CHECK(rank <= MSIX_LATE_HANDSHAKES &&
+                     (w.aw_cycle <= s + MSIX_LATE_CYCLES || !awready_through(s, s + MSIX_LATE_CYCLES)),
+                 "MSI-X message for vector %u on AW @%" PRIu64 ", handshake %u from cycle %" PRIu64
+                 " after msix_fmask_i rose or msix_en_i fell",
+                 v, w.aw_cycle, rank, s);
+      }
       TB_CHECK(bytes.size() == 4 && (a0 & 3) == 0, "MSI-X write of %zu bytes", bytes.size());
       uint32_t data = host.mem.rd32(a0);
-      TB_CHECK(msix_data_ok ? msix_data_ok(v, data) : data == msix_data[v], "MSI-X vector %u data %x, expected %x", v,
-               data, msix_data[v]);
+      auto ready = [this](uint64_t from, uint64_t to) { return awready_through(from, to); };
+      std::string wrong = ref.msix.message(v, w.aw_cycle, a0, data, ready);
+      if (msix_ref_checks) TB_CHECK(wrong.empty(), "MSI-X %s", wrong.c_str());
+      if (on_msix_write) on_msix_write(v, w, a0, data);
+      if (!msix_ref_checks)
+        TB_CHECK(msix_data_ok ? msix_data_ok(v, data) : data == msix_data[v], "MSI-X vector %u data %x, expected %x",
+                 v, data, msix_data[v]);
       if (msix_mask_race) {
         msix_count[v]++;
         if (on_msix) on_msix(v, w.aw_cycle);
@@ -1285,6 +1326,22 @@ class Env {
   // Function mask or MSI-X Enable off in a cycle
   std::map<uint64_t, bool> msix_off_changes_{{0, false}};
   bool msix_off_at(uint64_t c) const { return std::prev(msix_off_changes_.upper_bound(c))->second; }
+  uint64_t msix_off_since(uint64_t c) const { return std::prev(msix_off_changes_.upper_bound(c))->first; }
+
+  // AW handshake cycle of every host write, in order
+  std::vector<uint64_t> aw_log;
+  // Host AW handshakes in cycles from to to, both included
+  unsigned aw_rank(uint64_t from, uint64_t to) const {
+    return std::upper_bound(aw_log.begin(), aw_log.end(), to) - std::lower_bound(aw_log.begin(), aw_log.end(), from);
+  }
+  // AWREADY as the edges of each cycle saw it
+  std::map<uint64_t, bool> awready_changes_{{0, false}};
+  bool awready_through(uint64_t from, uint64_t to) const {
+    auto it = std::prev(awready_changes_.upper_bound(from));
+    for (; it != awready_changes_.end() && it->first <= to; ++it)
+      if (!it->second) return false;
+    return true;
+  }
 
   void on_cqe(unsigned q, uint64_t a, uint64_t aw_cycle) {
     HostCq& h = cq[q];
@@ -1300,6 +1357,7 @@ class Env {
     h.posted++;
     // Messages held back by a mask collapse into one pending bit
     if (h.ien) {
+      ref.msix.cqe(h.vector);
       if (coalescing)
         msix_pending_cqe[h.vector]++;
       else if (msix_masked[h.vector] || !top->msix_en_i || top->msix_fmask_i)

@@ -1,8 +1,10 @@
 // Transaction-level reference model of the controller
 #pragma once
 
+#include <functional>
 #include <map>
 #include <set>
+#include <string>
 
 #include "peers.h"
 
@@ -82,6 +84,173 @@ struct RefQueue {
   bool ien = false;
 };
 
+// Messages that the host write queue had taken when a mask arrived still go
+// out. From cycle S of the mask, at most four messages of a masked vector
+// have their AW handshake, and at most four in all after the function mask
+// or MSI-X disable. Each is among the first four AW handshakes from S, and
+// with AWREADY high from S on each is out by S + 3 (interface
+// specification, BAR0 registers, Masking under traffic).
+constexpr unsigned MSIX_LATE_MESSAGES = 4;
+constexpr unsigned MSIX_LATE_HANDSHAKES = 4;
+constexpr uint64_t MSIX_LATE_CYCLES = 3;
+
+// MSI-X vectors as the host programs them. With coalescing off every CQE of
+// a CQ with IEN owes its vector one message. Once a vector can't signal,
+// only late messages within the limits above may still go, and the others
+// collapse into its pending bit. That bit sends one message built from the
+// table as it stands when the vector can signal again.
+class MsixRef {
+ public:
+  struct Entry {
+    uint64_t addr = 0;
+    uint32_t data = 0;
+    bool masked = true;
+  };
+  struct Vector {
+    unsigned owed = 0;  // CQEs whose message has not had its AW handshake
+    bool pending = false;
+    bool blocked = true;
+    uint64_t blocked_at = 0;  // cycle S of the mask
+    Entry at_block;           // entry that late messages carry
+    unsigned handshakes = 0;  // AW handshakes of any kind from S on
+    unsigned late = 0;        // messages with their AW handshake from S on
+    bool release = false;     // the pending bit owes one message
+    Entry at_release;
+  };
+
+  Entry table[NUM_QUEUES];
+  Vector vec[NUM_QUEUES];
+  bool fmask = false, enabled = true;
+  bool pins_off = false;
+  uint64_t pins_at = 0;     // cycle S of the last function mask or disable
+  unsigned late_total = 0;  // messages of any vector from then on
+  unsigned late_most = 0, late_total_most = 0;
+
+  bool deliverable(unsigned v) const { return enabled && !fmask && !table[v].masked; }
+
+  // rst_ni and FLR leave every vector masked and every pending bit clear
+  void reset(uint64_t now) {
+    for (unsigned v = 0; v < NUM_QUEUES; v++) {
+      table[v].masked = true;
+      vec[v] = Vector{};
+      vec[v].blocked_at = now;
+    }
+    late_total = 0;
+  }
+
+  // Table word w of vector v. A mask counts from cycle s, the first cycle
+  // its B response is valid, and an unmask from the cycle it is taken.
+  void write(unsigned v, unsigned w, uint32_t value, uint64_t s) {
+    Entry& e = table[v];
+    if (w == 0) e.addr = (e.addr & ~0xffffffffull) | (value & ~3u);
+    if (w == 1) e.addr = (e.addr & 0xffffffffull) | (uint64_t)value << 32;
+    if (w == 2) e.data = value;
+    if (w == 3) {
+      e.masked = value & 1;
+      update(v, s);
+    }
+  }
+
+  // Side-band levels as the edge before cycle s sampled them
+  void pins(bool function_mask, bool enable, uint64_t s) {
+    if (function_mask == fmask && enable == enabled) return;
+    fmask = function_mask;
+    enabled = enable;
+    bool off = fmask || !enabled;
+    if (off && !pins_off) {
+      pins_at = s;
+      late_total = 0;
+    }
+    pins_off = off;
+    for (unsigned v = 0; v < NUM_QUEUES; v++) update(v, s);
+  }
+
+  void cqe(unsigned v) { vec[v].owed++; }
+
+  // Every host write, in AW order
+  void aw(uint64_t cycle) {
+    for (auto& x : vec)
+      if (x.blocked && cycle >= x.blocked_at) x.handshakes++;
+  }
+
+  // PBA bit once every late message is out
+  bool pba(unsigned v) const { return vec[v].pending || (vec[v].blocked && vec[v].owed > 0); }
+
+  // A message whose AW handshake was in cycle aw, after aw() has counted it.
+  // ready_through(from, to) tells whether AWREADY was high in every cycle
+  // from one to the other. Returns what is wrong, or an empty string.
+  std::string message(unsigned v, uint64_t aw, uint64_t addr, uint32_t data,
+                      const std::function<bool(uint64_t, uint64_t)>& ready_through) {
+    Vector& x = vec[v];
+    char why[256] = "";
+    Entry want = table[v];
+    if (x.blocked && aw >= x.blocked_at) {
+      x.late++;
+      late_most = std::max(late_most, x.late);
+      bool by_pins = pins_off && aw >= pins_at;
+      if (by_pins) late_total_most = std::max(late_total_most, ++late_total);
+      want = x.at_block;
+      if (!x.owed)
+        std::snprintf(why, sizeof why, "message of vector %u after its mask with no CQE before it", v);
+      else if (x.late > MSIX_LATE_MESSAGES)
+        std::snprintf(why, sizeof why, "vector %u sent message %u from cycle %llu of its mask, limit %u", v, x.late,
+                      (unsigned long long)x.blocked_at, MSIX_LATE_MESSAGES);
+      else if (by_pins && late_total > MSIX_LATE_MESSAGES)
+        std::snprintf(why, sizeof why, "message %u in all from cycle %llu of the function mask or disable, limit %u",
+                      late_total, (unsigned long long)pins_at, MSIX_LATE_MESSAGES);
+      else if (x.handshakes > MSIX_LATE_HANDSHAKES)
+        std::snprintf(why, sizeof why, "message of masked vector %u is AW handshake %u from cycle %llu, limit %u", v,
+                      x.handshakes, (unsigned long long)x.blocked_at, MSIX_LATE_HANDSHAKES);
+      else if (aw > x.blocked_at + MSIX_LATE_CYCLES && ready_through(x.blocked_at, x.blocked_at + MSIX_LATE_CYCLES))
+        std::snprintf(why, sizeof why, "message of masked vector %u in cycle S + %llu with AWREADY high, limit %llu", v,
+                      (unsigned long long)(aw - x.blocked_at), (unsigned long long)MSIX_LATE_CYCLES);
+      if (x.owed) x.owed--;
+    } else if (x.blocked) {
+      // AW before cycle S of the mask
+      want = x.at_block;
+      if (x.owed)
+        x.owed--;
+      else
+        std::snprintf(why, sizeof why, "message of vector %u with no CQE before it", v);
+    } else if (x.release) {
+      want = x.at_release;
+      x.release = false;
+      x.pending = false;
+    } else if (x.owed) {
+      x.owed--;
+    } else {
+      std::snprintf(why, sizeof why, "message of vector %u with no CQE before it", v);
+    }
+    if (!why[0] && (addr != want.addr || data != want.data))
+      std::snprintf(why, sizeof why, "message of vector %u to %llx data %x, expected %llx data %x", v,
+                    (unsigned long long)addr, data, (unsigned long long)want.addr, want.data);
+    return why;
+  }
+
+ private:
+  void update(unsigned v, uint64_t s) {
+    Vector& x = vec[v];
+    bool on = deliverable(v);
+    if (x.blocked == !on) return;
+    x.blocked = !on;
+    if (x.blocked) {
+      x.blocked_at = s;
+      x.at_block = table[v];
+      x.handshakes = 0;
+      x.late = 0;
+      return;
+    }
+    // The messages still owed were held back, and the pending bit sends one
+    // for all of them
+    x.pending = x.pending || x.owed > 0;
+    x.owed = 0;
+    if (x.pending) {
+      x.release = true;
+      x.at_release = table[v];
+    }
+  }
+};
+
 // Firmware policy for admin commands it answers itself
 struct FwPolicy {
   static constexpr uint32_t NUM_QUEUES_DW0 = 127u << 16 | 127u;
@@ -99,6 +268,7 @@ class Ref {
   std::set<uint64_t> bad_pages;  // host pages whose reads fail
   std::set<std::pair<unsigned, uint64_t>>* media_err = nullptr;
   unsigned iosqes = 6, iocqes = 4;  // CC fields the queue size check uses
+  MsixRef msix;
 
   explicit Ref(NsCfg* n) : ns(n) {}
 

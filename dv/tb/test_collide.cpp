@@ -225,65 +225,131 @@ TB_TEST(collide_msix_rewrite) {
   co_await env.drain();
 }
 
-// Vector mask, then the function mask, set in the cycles around the CQE of a
-// held completion. The message goes out before the mask or is held in the
-// PBA, never both and never neither, and a held one is sent once at unmask.
+// Vector mask, function mask and MSI-X disable, each raised in the cycles
+// around the CQE of a held completion on vector 1, while the data of a 16 KiB
+// read on vector 2 goes out at the same time. In some rounds AWREADY is held across
+// the mask so that the messages wait in the controller. A message goes out
+// before the mask, as a late message within the specification's limits, or is
+// held in the PBA, never both and never neither. The entry is rewritten under
+// the mask, and a held message is sent once at unmask with the new data.
 TB_TEST(collide_msix_mask) {
-  if (!co_await bringup(env, 1, 64)) co_return;
+  if (!co_await bringup(env, 2, 64)) co_return;
   fast_peers(env);
   env.msix_mask_race = true;
+  env.msix_ref_checks = true;
   env.strict_msix = false;
-  auto cqe_aw = record_cqe_times(env);
-  auto last_msg = std::make_shared<uint64_t>(0);
-  env.on_msix = [last_msg](unsigned v, uint64_t aw) {
-    if (v == 1) *last_msg = aw;
-  };
-  unsigned after_fmask = 0;
 
-  for (int function = 0; function < 2 && !log().failed; function++) {
-    Sweep seen;
-    for (int d = -10; d <= 24 && !log().failed; d++) {
-      uint64_t before = env.msix_count[1];
-      auto x = env.make_flush(1);
-      RegOpP w;
-      uint64_t raised = 0;
-      std::function<void()> mask = [&env, &w, &raised, function] {
-        if (function) {
-          env.top->msix_fmask_i = 1;
-          raised = env.now;
-        } else {
-          w = env.bar.post(0x200c + 16, 1);
+  // Vector and AW handshake cycle of every message
+  auto sent_at = std::make_shared<std::vector<std::pair<unsigned, uint64_t>>>();
+  env.on_msix_write = [sent_at](unsigned v, const HostWrite& w, uint64_t, uint32_t) {
+    sent_at->push_back({v, w.aw_cycle});
+  };
+  auto from = [sent_at](uint64_t start, int vector) {
+    unsigned n = 0;
+    for (auto& [v, aw] : *sent_at)
+      if (aw >= start && (vector < 0 || v == (unsigned)vector)) n++;
+    return n;
+  };
+  static const char* const names[] = {"vector", "function", "enable"};
+  unsigned late_most = 0, all_most = 0;
+  uint32_t data = 0x6000;
+
+  for (int cause = 0; cause < 3 && !log().failed; cause++) {
+    for (bool hold : {false, true}) {
+      Sweep seen;
+      for (int d = -10; d <= 24 && !log().failed; d += hold ? 2 : 1) {
+        uint64_t before = env.msix_count[1];
+        auto x = env.make_flush(1);
+        RegOpP w;
+        uint64_t start = 0;
+        std::function<void()> mask = [&env, &w, &start, cause] {
+          if (cause == 1) env.top->msix_fmask_i = 1;
+          if (cause == 2) env.top->msix_en_i = 0;
+          if (cause) start = env.now + 1;
+          if (!cause) w = env.bar.post(0x200c + 16, 1);
+        };
+        co_await held_answer(env, 1, x);
+        // A read on vector 2 whose data bursts meet the CQE at the write port
+        auto y = env.make_rw(false, 2, 64 * (d + 10), 3);
+        uint64_t descs = env.be.descs;
+        env.submit(2, y);
+        co_await until([&env, descs] { return env.be.descs > descs; });
+        // The port is held from before the answer so both CQEs and messages wait
+        if (hold) env.host.hold_aw = true;
+        co_await release_at(env, d, mask);
+        if (w) {
+          co_await op_done(w);
+          start = w->b_valid;
         }
-      };
-      if (!co_await race_answer(env, 1, x, d, mask, w)) break;
-      co_await cycles(400);
-      uint64_t sent = env.msix_count[1] - before;
-      bool pending = ((co_await env.bar.read(0x3000)) >> 1) & 1;
-      TB_CHECK(sent + pending == 1, "%s mask offset %d: %llu messages sent and PBA bit %u for one CQE",
-               function ? "function" : "vector", d, (unsigned long long)sent, pending);
-      uint64_t cqe = (*cqe_aw)[x.get()];
-      if (w && w->finished < cqe)
-        TB_CHECK(pending && !sent, "vector mask offset %d: mask answered @%llu before the CQE @%llu was not seen", d,
-                 (unsigned long long)w->finished, (unsigned long long)cqe);
-      if (function && sent && *last_msg > raised) after_fmask++;
-      seen.push_back({d, !pending});
-      if (function) {
-        env.top->msix_fmask_i = 0;
-      } else {
-        co_await env.bar.write(0x200c + 16, 0);
+        if (hold) {
+          co_await cycles(30);
+          env.host.hold_aw = false;
+        }
+        bool x_done = co_await done_within(x, 5000);
+        bool y_done = co_await done_within(y, 5000);
+        if (!x_done || !y_done) {
+          fail("%s mask offset %d: command not completed", names[cause], d);
+          break;
+        }
+        co_await cycles(400);
+
+        // Late messages against the limits, from cycle S of the mask
+        unsigned late = from(start, 1), all = from(start, -1);
+        late_most = std::max(late_most, late);
+        all_most = std::max(all_most, all);
+        TB_CHECK(late <= MSIX_LATE_MESSAGES, "%s mask offset %d: %u messages of vector 1 from S @%llu, limit %u",
+                 names[cause], d, late, (unsigned long long)start, MSIX_LATE_MESSAGES);
+        if (cause)
+          TB_CHECK(all <= MSIX_LATE_MESSAGES, "%s mask offset %d: %u messages in all from S @%llu, limit %u",
+                   names[cause], d, all, (unsigned long long)start, MSIX_LATE_MESSAGES);
+        bool open = env.awready_through(start, start + MSIX_LATE_CYCLES);
+        for (auto& [v, aw] : *sent_at) {
+          if (aw < start || (v != 1 && !cause)) continue;
+          unsigned rank = env.aw_rank(start, aw);
+          TB_CHECK(rank <= MSIX_LATE_HANDSHAKES,
+                   "%s mask offset %d: vector %u message is AW handshake %u from S, limit %u",
+                   names[cause], d, v, rank, MSIX_LATE_HANDSHAKES);
+          TB_CHECK(!open || aw <= start + MSIX_LATE_CYCLES,
+                   "%s mask offset %d: vector %u message in cycle S + %llu with AWREADY high from S, limit %llu",
+                   names[cause], d, v, (unsigned long long)(aw - start), (unsigned long long)MSIX_LATE_CYCLES);
+        }
+
+        // Sent or pending, exactly one of them
+        uint64_t sent = env.msix_count[1] - before;
+        uint32_t pba = co_await env.bar.read(0x3000);
+        bool pending = (pba >> 1) & 1;
+        TB_CHECK(sent + pending == 1, "%s mask offset %d: %llu messages sent and PBA bit %u for one CQE", names[cause],
+                 d, (unsigned long long)sent, pending);
+        TB_CHECK(pending == env.ref.msix.pba(1), "%s mask offset %d: PBA bit 1 reads %u, the model gives %u",
+                 names[cause], d, pending, env.ref.msix.pba(1));
+        if (cause)
+          TB_CHECK(((pba >> 2) & 1) == env.ref.msix.pba(2), "%s mask offset %d: PBA bit 2 reads %u, the model gives %u",
+                   names[cause], d, (pba >> 2) & 1, env.ref.msix.pba(2));
+        if (!hold) seen.push_back({d, !pending});
+
+        // New data under the mask, then the release
+        data++;
+        co_await env.bar.write(0x2008 + 16, data);
+        uint64_t unmask = env.now;
+        if (cause == 1) env.top->msix_fmask_i = 0;
+        if (cause == 2) env.top->msix_en_i = 1;
+        if (!cause) co_await env.bar.write(0x200c + 16, 0);
+        co_await cycles(400);
+        TB_CHECK(env.msix_count[1] - before == 1, "%s mask offset %d: %llu messages in all for one CQE", names[cause],
+                 d, (unsigned long long)(env.msix_count[1] - before));
+        TB_CHECK(from(unmask, 1) == (pending ? 1u : 0u), "%s mask offset %d: unmask sent %u messages with PBA bit %u",
+                 names[cause], d, from(unmask, 1), pending);
+        pba = co_await env.bar.read(0x3000);
+        TB_CHECK(!(pba & 6), "%s mask offset %d: PBA %x after unmask", names[cause], d, pba);
       }
-      co_await cycles(400);
-      TB_CHECK(env.msix_count[1] - before == 1, "%s mask offset %d: %llu messages in all for one CQE",
-               function ? "function" : "vector", d, (unsigned long long)(env.msix_count[1] - before));
-      uint32_t pba = co_await env.bar.read(0x3000);
-      TB_CHECK(!(pba & 2), "%s mask offset %d: PBA bit still set after unmask", function ? "function" : "vector", d);
+      if (!hold) check_one_switch((std::string("collide_") + names[cause] + "_mask").c_str(), seen);
     }
-    check_one_switch(function ? "collide_function_mask" : "collide_vector_mask", seen);
   }
-  std::printf("FIGURE collide_function_mask messages issued after msix_fmask_i rose: %u\n", after_fmask);
-  env.on_msix = nullptr;
-  env.on_cqe_seen = nullptr;
+  std::printf("FIGURE collide_msix_mask most messages of vector 1 from S: %u, most in all from S: %u, limit %u\n",
+              late_most, all_most, MSIX_LATE_MESSAGES);
+  env.on_msix_write = nullptr;
   env.msix_mask_race = false;
+  env.msix_ref_checks = false;
   co_await env.drain();
 }
 

@@ -98,7 +98,8 @@ constexpr uint64_t MSIX_LATE_CYCLES = 3;
 // a CQ with IEN owes its vector one message. Once a vector can't signal,
 // only late messages within the limits above may still go, and the others
 // collapse into its pending bit. That bit sends one message built from the
-// table as it stands when the vector can signal again.
+// table as it stands when the vector can signal again. A release that meets
+// a new mask before its AW is a late message or stays pending.
 class MsixRef {
  public:
   struct Entry {
@@ -189,8 +190,8 @@ class MsixRef {
       late_most = std::max(late_most, x.late);
       bool by_pins = pins_off && aw >= pins_at;
       if (by_pins) late_total_most = std::max(late_total_most, ++late_total);
-      want = x.at_block;
-      if (!x.owed)
+      want = x.owed || !x.release ? x.at_block : x.at_release;
+      if (!x.owed && !x.release)
         std::snprintf(why, sizeof why, "message of vector %u after its mask with no CQE before it", v);
       else if (x.late > MSIX_LATE_MESSAGES)
         std::snprintf(why, sizeof why, "vector %u sent message %u from cycle %llu of its mask, limit %u", v, x.late,
@@ -204,14 +205,12 @@ class MsixRef {
       else if (aw > x.blocked_at + MSIX_LATE_CYCLES && ready_through(x.blocked_at, x.blocked_at + MSIX_LATE_CYCLES))
         std::snprintf(why, sizeof why, "message of masked vector %u in cycle S + %llu with AWREADY high, limit %llu", v,
                       (unsigned long long)(aw - x.blocked_at), (unsigned long long)MSIX_LATE_CYCLES);
-      if (x.owed) x.owed--;
+      settle_one(x);
     } else if (x.blocked) {
       // AW before cycle S of the mask
-      want = x.at_block;
-      if (x.owed)
-        x.owed--;
-      else
-        std::snprintf(why, sizeof why, "message of vector %u with no CQE before it", v);
+      want = x.owed || !x.release ? x.at_block : x.at_release;
+      if (!x.owed && !x.release) std::snprintf(why, sizeof why, "message of vector %u with no CQE before it", v);
+      settle_one(x);
     } else if (x.release) {
       want = x.at_release;
       x.release = false;
@@ -228,6 +227,17 @@ class MsixRef {
   }
 
  private:
+  // A message of a blocked vector stands for a CQE, or else for a release
+  // read out before the mask came back
+  static void settle_one(Vector& x) {
+    if (x.owed) {
+      x.owed--;
+    } else if (x.release) {
+      x.release = false;
+      x.pending = false;
+    }
+  }
+
   void update(unsigned v, uint64_t s) {
     Vector& x = vec[v];
     bool on = deliverable(v);

@@ -142,9 +142,12 @@ void check_late(Env& env, const std::vector<Message>& list, const std::vector<ui
 
 // Four messages per vector queued behind AWREADY held low, then a mask. At
 // most the late messages go out, the others end in the PBA, and the unmask
-// sends one message built from the entry as it then stands.
+// sends one message built from the entry as it then stands. In the last
+// rounds the queued messages are the releases of eight pending vectors,
+// which need no CQE and so can pile up past the host write queue.
 TB_TEST(msix_mask_queued) {
-  const std::vector<unsigned> vectors = {1, 17, 40, 128};
+  const std::vector<unsigned> vectors = {1, 17, 40, 128, 2, 33, 64, 100};
+  const std::vector<unsigned> first_four(vectors.begin(), vectors.begin() + 4);
   co_await env.fw_init();
   if (!co_await env.enable()) co_return;
   for (unsigned i = 0; i < vectors.size(); i++) {
@@ -163,14 +166,19 @@ TB_TEST(msix_mask_queued) {
     std::vector<unsigned> loaded, masked;
     bool rewrite;
     unsigned busy = 0;
+    bool releases = false;
   };
   std::vector<Round> rounds;
-  for (unsigned v : vectors) rounds.push_back({VECTOR_MASK, {v}, {v}, v != 17});
-  rounds.push_back({FUNCTION_MASK, vectors, vectors, true});
-  rounds.push_back({MSIX_DISABLE, vectors, vectors, false});
-  rounds.push_back({VECTOR_MASK, vectors, {1, 40}, true});
+  for (unsigned v : first_four) rounds.push_back({VECTOR_MASK, {v}, {v}, v != 17});
+  rounds.push_back({FUNCTION_MASK, first_four, {}, true});
+  rounds.push_back({MSIX_DISABLE, first_four, {}, false});
+  rounds.push_back({VECTOR_MASK, first_four, {1, 40}, true});
   rounds.push_back({VECTOR_MASK, {1, 40}, {1, 40}, true, 17});
-  rounds.push_back({FUNCTION_MASK, {1, 128}, vectors, false, 17});
+  rounds.push_back({FUNCTION_MASK, {1, 128}, {}, false, 17});
+  rounds.push_back({VECTOR_MASK, vectors, vectors, true, 0, true});
+  rounds.push_back({FUNCTION_MASK, vectors, {}, true, 0, true});
+  rounds.push_back({MSIX_DISABLE, vectors, {}, false, 0, true});
+  rounds.push_back({VECTOR_MASK, vectors, {1, 40, 64, 100}, true, 0, true});
   uint64_t lba = 0;
   auto queue_of = [&vectors](unsigned v) {
     return unsigned(std::find(vectors.begin(), vectors.end(), v) - vectors.begin() + 1);
@@ -182,19 +190,33 @@ TB_TEST(msix_mask_queued) {
     for (unsigned v : round.loaded) queues.push_back(queue_of(v));
     if (round.cause != VECTOR_MASK) round.masked = vectors;
     char what[96];
-    std::snprintf(what, sizeof what, "round %zu, %s on %zu vectors", r, CAUSE_NAMES[round.cause],
-                  round.masked.size());
+    std::snprintf(what, sizeof what, "round %zu, %s on %zu vectors%s", r, CAUSE_NAMES[round.cause],
+                  round.masked.size(), round.releases ? " with releases queued" : "");
 
-    // Load the write port
-    env.host.hold_aw = true;
+    // Load the write port, with CQEs or with releases of pending bits
+    std::vector<CmdP> cmds;
     uint64_t loaded_at = env.now;
-    auto cmds = flushes(env, queues, 4);
-    if (round.busy) {
-      for (int i = 0; i < 4; i++, lba += 4)
-        cmds.push_back(env.submit(queue_of(round.busy), env.make_rw(false, 2, lba, 3)));
+    if (round.releases) {
+      for (unsigned v : round.loaded) co_await env.bar.write(0x200c + 16 * v, 1);
+      cmds = flushes(env, queues, 1);
+      co_await all_done(env, cmds);
+      co_await cycles(200);
+      auto pending = co_await read_pba(env);
+      check_pba(env, pending, "before the releases");
+      env.host.hold_aw = true;
+      loaded_at = env.now;
+      for (unsigned v : round.loaded) co_await env.bar.write(0x200c + 16 * v, 0);
+      co_await cycles(50);
+    } else {
+      env.host.hold_aw = true;
+      cmds = flushes(env, queues, 4);
+      if (round.busy) {
+        for (int i = 0; i < 4; i++, lba += 4)
+          cmds.push_back(env.submit(queue_of(round.busy), env.make_rw(false, 2, lba, 3)));
+      }
+      co_await until([&env] { return env.be.idle(); });
+      co_await cycles(300);
     }
-    co_await until([&env] { return env.be.idle(); });
-    co_await cycles(300);
 
     // Mask, then let the port go
     auto starts = co_await mask_on(env, round.cause, round.masked);
@@ -205,11 +227,12 @@ TB_TEST(msix_mask_queued) {
     check_late(env, *list, starts, round.masked, round.cause != VECTOR_MASK, what);
     std::vector<unsigned> sending = round.loaded;
     if (round.busy) sending.push_back(round.busy);
+    unsigned owed = round.releases ? 1 : 4;
     for (unsigned v : sending) {
       bool masked = std::count(round.masked.begin(), round.masked.end(), v);
       if (!masked)
-        TB_CHECK(count_from(*list, loaded_at, v) == 4, "%s: unmasked vector %u sent %u messages for 4 CQEs", what,
-                 v, count_from(*list, loaded_at, v));
+        TB_CHECK(count_from(*list, loaded_at, v) == owed, "%s: unmasked vector %u sent %u messages, expected %u", what,
+                 v, count_from(*list, loaded_at, v), owed);
     }
     auto pba = co_await read_pba(env);
     check_pba(env, pba, what);

@@ -85,12 +85,12 @@ struct RefQueue {
 };
 
 // Messages that the host write queue had taken when a mask arrived still go
-// out. From cycle S of the mask, at most four messages of a masked vector
-// have their AW handshake, and at most four in all after the function mask
+// out. From cycle S of the mask, at most two messages of a masked vector
+// have their AW handshake, and at most two in all after the function mask
 // or MSI-X disable. Each is among the first four AW handshakes from S, and
 // with AWREADY high from S on each is out by S + 3 (interface
 // specification, BAR0 registers, Masking under traffic).
-constexpr unsigned MSIX_LATE_MESSAGES = 4;
+constexpr unsigned MSIX_LATE_MESSAGES = 2;
 constexpr unsigned MSIX_LATE_HANDSHAKES = 4;
 constexpr uint64_t MSIX_LATE_CYCLES = 3;
 

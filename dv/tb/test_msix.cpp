@@ -260,9 +260,12 @@ TB_TEST(msix_mask_queued) {
 
 // Message Address and Data rewritten while the vector or the function is
 // masked. The release goes to the new address with the new data, and after
-// the late limit nothing goes to the old address.
+// the late limit nothing goes to the old address. The mask meets an idle
+// port, four CQEs held behind AWREADY, or the releases of eight vectors
+// held behind it.
 TB_TEST(msix_rewrite_masked) {
-  const std::vector<unsigned> vectors = {1, 17, 40, 128};
+  const std::vector<unsigned> vectors = {1, 17, 40, 128, 2, 33, 64, 100};
+  static const char* const LOADS[] = {"", " with CQEs queued", " with releases queued"};
   co_await env.fw_init();
   if (!co_await env.enable()) co_return;
   for (unsigned i = 0; i < vectors.size(); i++) {
@@ -277,22 +280,31 @@ TB_TEST(msix_rewrite_masked) {
 
   unsigned round = 0;
   for (Cause cause : {VECTOR_MASK, FUNCTION_MASK}) {
-    for (unsigned i = 0; i < vectors.size() && !log().failed; i++) {
-      for (bool queued : {false, true}) {
+    for (unsigned i = 0; i < 4 && !log().failed; i++) {
+      for (int load = 0; load < 3 && !log().failed; load++) {
         round++;
         unsigned v = vectors[i], q = i + 1;
         char what[96];
-        std::snprintf(what, sizeof what, "round %u, %s on vector %u%s", round, CAUSE_NAMES[cause], v,
-                      queued ? " with messages queued" : "");
+        std::snprintf(what, sizeof what, "round %u, %s on vector %u%s", round, CAUSE_NAMES[cause], v, LOADS[load]);
         uint64_t old_addr = env.ref.msix.table[v].addr;
 
         // Messages queued behind the write port when the mask arrives
         std::vector<CmdP> cmds;
-        if (queued) {
+        if (load == 1) {
           env.host.hold_aw = true;
           cmds = flushes(env, {q}, 4);
           co_await until([&env] { return env.be.idle(); });
           co_await cycles(200);
+        } else if (load == 2) {
+          for (unsigned x : vectors) co_await env.bar.write(0x200c + 16 * x, 1);
+          std::vector<unsigned> all_queues;
+          for (unsigned k = 1; k <= vectors.size(); k++) all_queues.push_back(k);
+          auto pending = flushes(env, all_queues, 1);
+          co_await all_done(env, pending);
+          co_await cycles(200);
+          env.host.hold_aw = true;
+          for (unsigned x : vectors) co_await env.bar.write(0x200c + 16 * x, 0);
+          co_await cycles(50);
         }
         const std::vector<unsigned> masked = {v};
         auto starts = co_await mask_on(env, cause, masked);

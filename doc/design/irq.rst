@@ -241,13 +241,13 @@ stop_i         High from the first cycle of a controller reset or FLR to its
 
 A message already in the queue when ``stop_i`` rises still goes to tn_hif,
 unless its vector is masked first, and tn_hif answers it before the reset
-goes quiet. The stop matters when firmware
-is slow to acknowledge the reset, because a timer opened just before the reset
-would otherwise end while the reset waits and send its message. An FLR must raise ``clr_i`` in the same cycle as ``flr_clr_i``, or
-the coalescing state survives it. The message queue is only reset by ``clr_i``,
-because tn_hif is cleared in that same cycle and must not be left waiting for
-the beat of a request it has already accepted. Register accesses in flight are
-answered through both clears.
+goes quiet. The stop matters when firmware is slow to acknowledge the reset,
+because a timer opened just before the reset would otherwise end while the
+reset waits and send its message. An FLR must raise ``clr_i`` in the same
+cycle as ``flr_clr_i``, or the coalescing state survives it. The message
+queue is only reset by ``clr_i``, because tn_hif is cleared in that same
+cycle and must not be left waiting for the beat of a request it has already
+accepted. Register accesses in flight are answered through both clears.
 
 Power
 ^^^^^

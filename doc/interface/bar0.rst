@@ -126,6 +126,34 @@ read out of the table before the mask is held back at its second check and
 sets the bit.
 
 Outside a controller reset or FLR, every message read out of the table thus
-either reaches AW or sets its PBA bit. A message held at the second check sets the bit only once the messages
-queued ahead of it in the block have been handed to the write queue, so a
-PBA read soon after the mask can still find the bit clear.
+either reaches AW or sets its PBA bit. A message held at the second check
+sets the bit only once the messages queued ahead of it in the block have
+been handed to the write queue, so a PBA read soon after the mask can still
+find the bit clear.
+
+Release after an unmask
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The message that a release sends is read from the table and checked twice
+like any other. A release that meets a new mask before it is handed to the
+write queue therefore sets the PBA bit again and waits for the next unmask.
+We count the release from cycle U:
+
+===================================  =========================================
+Event                                Cycle U
+===================================  =========================================
+Vector Control write with Mask = 0   The first cycle in which the B response
+                                     of that write is valid
+``msix_fmask_i`` falls or            The cycle after the first rising edge of
+``msix_en_i`` rises                  ``clk_i`` that samples ``msix_fmask_i``
+                                     low and ``msix_en_i`` high
+===================================  =========================================
+
+The AW handshake of the release is never before cycle U + 1 after a Vector
+Control write, or U + 3 after the side band. It is in exactly that cycle
+when AWREADY is high, the instance is not quiesced, no read of the MSI-X
+table is in progress, and no other message, CQE or data write is waiting.
+When several vectors become deliverable
+together, their releases are read out lowest vector first, at most one a
+cycle, behind the messages already queued, and they share the write queue
+with the other host writes.

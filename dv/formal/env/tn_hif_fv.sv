@@ -193,15 +193,19 @@ module tn_hif_fv
       end
     end
 
-    tn_fv_hold #($bits(
-        hwr_req_t
-    )) u_hold_req (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni && !clr_i),
-        .valid_i(wr_valid_i[c]),
-        .ready_i(wr_ready[c]),
-        .data_i (wr_i[c])
-    );
+    // tn_irq withdraws a message request whose vector was masked while it
+    // waited, so only the DMA and CQ requests are held until taken
+    if (c != 2) begin : g_hold_req
+      tn_fv_hold #($bits(
+          hwr_req_t
+      )) u_hold_req (
+          .clk_i  (clk_i),
+          .rst_ni (rst_ni && !clr_i),
+          .valid_i(wr_valid_i[c]),
+          .ready_i(wr_ready[c]),
+          .data_i (wr_i[c])
+      );
+    end
     tn_fv_hold #($bits(
         hwr_beat_t
     )) u_hold_beat (

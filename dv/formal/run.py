@@ -47,9 +47,13 @@ def run_task(name, build):
     log = os.path.join(build, name + ".log")
     # A status file left by an earlier run must not count for this one
     shutil.rmtree(workdir, ignore_errors=True)
+    # wait4 gives the CPU time of sby and of every solver it waited for
     with open(log, "w") as out:
-        subprocess.run(["sby", "-f", name + ".sby", "-d", workdir], cwd=TASKS,
-                       stdout=out, stderr=subprocess.STDOUT)
+        proc = subprocess.Popen(["sby", "-f", name + ".sby", "-d", workdir], cwd=TASKS,
+                                stdout=out, stderr=subprocess.STDOUT)
+        _, code, usage = os.wait4(proc.pid, 0)
+        proc.returncode = os.waitstatus_to_exitcode(code)
+    cpu = usage.ru_utime + usage.ru_stime
     status = "ERROR"
     status_file = os.path.join(workdir, "status")
     if os.path.exists(status_file):
@@ -69,14 +73,14 @@ def run_task(name, build):
         m = re.search(r"unreached cover statements:\n.*?summary:\s+(\S+)", text)
         failed = "unreached cover " + m.group(1) if m else ""
 
-    return name, status, time.time() - start, failed, opts
+    return name, status, time.time() - start, cpu, failed, opts
 
 
 def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--build", required=True)
     ap.add_argument("--only", default="", help="regular expression on task names")
-    ap.add_argument("-j", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    ap.add_argument("-j", type=int, default=os.cpu_count() or 2)
     args = ap.parse_args()
 
     args.build = os.path.abspath(args.build)
@@ -88,9 +92,9 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.j) as pool:
         jobs = [pool.submit(run_task, t[0], args.build) for t in tasks]
         for job in concurrent.futures.as_completed(jobs):
-            name, status, secs, failed, opts = job.result()
+            name, status, secs, cpu, failed, opts = job.result()
             results[name] = (status, secs, failed, opts)
-            print(f"{name:24s} {status:8s} {secs:7.1f} s {failed}", flush=True)
+            print(f"{name:24s} {status:8s} {secs:7.1f} s {cpu:7.1f} s CPU {failed}", flush=True)
 
     # Only PASS counts. FAIL, ERROR, TIMEOUT and UNKNOWN all fail the target.
     header = ("Property", "Unit", "Mode", "Depth", "Result", "Time")

@@ -72,7 +72,7 @@ TOP_VFLAGS = ["--cc", "--exe", "--top-module", "tn_top", "--assert", "--x-assign
               "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style"]
 
 
-def build_top(rtl, obj, log, args, base=None):
+def build_top(rtl, obj, log, args, jobs, base=None):
     """Verilates rtl/tn_top.f into obj and compiles it. Returns the make exit code or None on time-out.
 
     With base (the obj of an unchanged build), every object whose source came out byte for byte
@@ -86,7 +86,7 @@ def build_top(rtl, obj, log, args, base=None):
                + [os.path.join(tb, f) for f in sources] + ["-o", "Vtn_top"], log, args.build_timeout)
     if rc != 0:
         return rc
-    make = ["make", "-C", obj, "-f", "Vtn_top.mk", f"-j{args.make_jobs}"]
+    make = ["make", "-C", obj, "-f", "Vtn_top.mk", f"-j{jobs}"]
     if base:
         reuse(base, obj)
     else:
@@ -162,7 +162,7 @@ def run_test(test, rtl, work, args):
         name, seed = parts[1], parts[2] if len(parts) > 2 else "1"
         obj = os.path.join(work, "top")
         if not os.path.exists(os.path.join(obj, "Vtn_top")):
-            rc = build_top(rtl, obj, log, args, args.top_base)
+            rc = build_top(rtl, obj, log, args, args.make_jobs, args.top_base)
             if rc is None:
                 return "time-out"
             if rc != 0:
@@ -248,7 +248,7 @@ def main():
     parser.add_argument("--ci", action="store_true", help="only the units listed in ci_units.txt")
     parser.add_argument("--rtl", default=os.path.join(ROOT, "rtl"), help="tree that is copied")
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
-    parser.add_argument("-j", "--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 4))
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--build-timeout", type=int, default=1800)
     parser.add_argument("--test-timeout", type=int, default=900)
     parser.add_argument("--prove", action="store_true",
@@ -296,64 +296,85 @@ def main():
             print(f"{row['id']:5s} {row['unit']:5s} {verdict:12s} {time.time() - start:6.0f} s", flush=True)
         return 1 if bad else 0
 
-    results = []
+    # Every copy compiles nearly the same C++, so ccache serves the unchanged files.
+    # Without ccache the builds are only slower.
+    if shutil.which("ccache"):
+        os.environ.setdefault("OBJCACHE", "ccache")
+        os.environ.setdefault("CCACHE_DIR", os.path.join(args.build, "ccache"))
 
     def timed_proof(row):
         start = time.time()
         return row, prove(row, args), time.time() - start
 
-    # The proofs run one at a time next to the builds and tests, to keep them off
-    # the critical path
-    proofs = concurrent.futures.ThreadPoolExecutor(max_workers=1)
-    proof_runs = [proofs.submit(timed_proof, r) for r in rows if r["id"] in proved]
-    rows = [r for r in rows if r["id"] not in proved]
-
     # One unchanged top-level build serves every top-level baseline, and its objects seed the
     # mutant builds
-    if any(r["test"].startswith("top/") for r in rows):
+    def build_base():
         start = time.time()
         work = os.path.join(args.build, "top_base")
         rtl = fresh_copy(work, args.rtl)
         # Every top-level build of this run compiles the same copy of the testbench
         shutil.copytree(os.path.join(ROOT, "dv", "tb"), args.top_tb)
-        args.make_jobs = os.cpu_count() or 2
-        rc = build_top(rtl, os.path.join(work, "top"), os.path.join(work, "run.log"), args)
+        rc = build_top(rtl, os.path.join(work, "top"), os.path.join(work, "run.log"), args,
+                       os.cpu_count() or 2)
         print(f"top-level build of the unchanged RTL: {'ok' if rc == 0 else 'failed'}, "
               f"{time.time() - start:.0f} s", flush=True)
         if rc == 0:
             args.top_base = os.path.join(work, "top")
 
-    # Each test must pass on the unchanged RTL, or a failure says nothing about the mutant
+    def report(row, verdict, secs, what):
+        print(f"{row['id']:5s} {row['unit']:5s} {row['kind']:8s} {verdict:12s} {secs:6.0f} s  "
+              f"{row['file']}:{row['line']}{what}", flush=True)
+
+    pool = concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs)
+    args.make_jobs = max(1, (os.cpu_count() or 2) // args.jobs)
+
+    # Proofs, unit baselines and the top-level build need nothing else, so they start at once
+    proof_runs = [pool.submit(timed_proof, r) for r in rows if r["id"] in proved]
+    rows = [r for r in rows if r["id"] not in proved]
     tests = sorted({r["test"] for r in rows})
+    top_tests = [t for t in tests if t.startswith("top/")]
+    pending = {pool.submit(baseline, t, args): t for t in tests if t not in top_tests}
+    if top_tests:
+        pending[pool.submit(build_base)] = None
+
+    # Each test must pass on the unchanged RTL, or a failure says nothing about the mutant.
+    # A row starts as soon as its own baseline has passed.
     broken = set()
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for test, result in pool.map(lambda t: baseline(t, args), tests):
+    runs = []
+    while pending:
+        done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
+        for job in done:
+            if pending.pop(job) is None:
+                job.result()
+                pending.update({pool.submit(baseline, t, args): t for t in top_tests})
+                continue
+            test, result = job.result()
             print(f"baseline  {test:28s} {result}", flush=True)
             if result != "pass":
                 broken.add(test)
+                continue
+            runs += [pool.submit(mutant, r, args) for r in rows if r["test"] == test]
 
-    todo = [r for r in rows if r["test"] not in broken]
-    args.make_jobs = max(1, (os.cpu_count() or 2) // max(1, min(args.jobs, len(todo))))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, verdict, state, secs in pool.map(lambda r: mutant(r, args), todo):
-            if verdict == "survived" and row["id"] in waivers:
-                verdict = "waived"
-            note = " (line moved)" if state == "moved" else ""
-            print(f"{row['id']:5s} {row['unit']:5s} {row['kind']:8s} {verdict:12s} {secs:6.0f} s  "
-                  f"{row['file']}:{row['line']}{note}  {row['test']}", flush=True)
-            results.append((row, verdict))
-    for run in proof_runs:
-        row, verdict, secs = run.result()
-        print(f"{row['id']:5s} {row['unit']:5s} {row['kind']:8s} {verdict:12s} {secs:6.0f} s  "
-              f"{row['file']}:{row['line']}  equivalence proof", flush=True)
+    results = []
+    for job in concurrent.futures.as_completed(runs):
+        row, verdict, state, secs = job.result()
+        if verdict == "survived" and row["id"] in waivers:
+            verdict = "waived"
+        note = " (line moved)" if state == "moved" else ""
+        report(row, verdict, secs, f"{note}  {row['test']}")
         results.append((row, verdict))
-    proofs.shutdown()
+    for job in proof_runs:
+        row, verdict, secs = job.result()
+        report(row, verdict, secs, "  equivalence proof")
+        results.append((row, verdict))
+    pool.shutdown()
     for row in rows:
         if row["test"] in broken:
             print(f"{row['id']:5s} {row['unit']:5s} {row['kind']:8s} {'not run':12s}          "
                   f"{row['file']}:{row['line']}  {row['test']} fails without the mutant")
             results.append((row, "not run"))
 
+    results.sort(key=lambda r: r[0]["id"])
     counts = {}
     for _, verdict in results:
         counts[verdict] = counts.get(verdict, 0) + 1

@@ -8,7 +8,7 @@ VLT      := $(RTL)/lint/verilator.vlt
 JOBS     ?= $(shell nproc)
 SHELL    := /bin/bash
 
-.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top model formal coverage mutants synth gl_test pnr clean
+.PHONY: all lint lint-verilator lint-slang elab test suites test-unit test-top model formal coverage mutants synth gl_test pnr clean
 
 all: lint test elab
 
@@ -37,11 +37,25 @@ elab:
 	cd $(BUILD)/elab && TN_TOP_F=$(TOP_F) yosys -q -l elab.log -c $(ROOT)/syn/elab.tcl
 	@echo "elab: clean"
 
+# When coverage is among the goals, the suites are built and run once with
+# coverage on, and test takes its results from that run.
+COVERAGE ?= $(if $(filter coverage,$(MAKECMDGOALS)),1)
+COV_DIR  := $(BUILD)/coverage
+COV_HOOK := $(ROOT)/dv/coverage/tn_cov_dump.cpp
+
+ifeq ($(COVERAGE),)
+UNIT_BUILD := $(BUILD)/unit
+TOP_BUILD  := $(BUILD)/dv
+else
+UNIT_BUILD := $(COV_DIR)/unit
+TOP_BUILD  := $(COV_DIR)/top
+UNIT_COV   := TN_COVERAGE_DIR=$(COV_DIR)/dat/unit
+TOP_COV    := TN_COVERAGE_DIR=$(COV_DIR)/dat/top
+endif
+
 # Each suite ends with an 'N passed, N failed' line, and we add them up.
 # A suite that printed no such line counts as one failure.
-test:
-	-$(MAKE) test-unit
-	-$(MAKE) test-top
+test: suites
 	@awk 'FNR == 1 { seen[FILENAME] = 0 } \
 	     /^[0-9]+ passed, [0-9]+ failed/ { p[FILENAME] = $$1; f[FILENAME] = $$3; seen[FILENAME] = 1 } \
 	     END { for (n in seen) { if (!seen[n]) { print n ": no result line"; fail++ } \
@@ -49,15 +63,24 @@ test:
 	           printf "%d passed, %d failed\n", pass, fail; exit (fail != 0) }' \
 	     $(BUILD)/results-unit.txt $(BUILD)/results-top.txt
 
+# Counters of an earlier run must not be merged into this one
+suites:
+	rm -rf $(COV_DIR)/dat
+	-$(MAKE) test-unit COVERAGE=$(COVERAGE)
+	-$(MAKE) test-top COVERAGE=$(COVERAGE)
+
 test-unit:
-	mkdir -p $(BUILD)
+	mkdir -p $(BUILD) $(if $(COVERAGE),$(COV_DIR)/dat/unit)
 	rm -f $(BUILD)/results-unit.txt
-	set -o pipefail; $(MAKE) -C dv/unit test BUILD=$(BUILD)/unit 2>&1 | tee $(BUILD)/results-unit.txt
+	set -o pipefail; $(UNIT_COV) $(MAKE) -C dv/unit test BUILD=$(UNIT_BUILD) \
+	  $(if $(COVERAGE),EXTRA_VFLAGS="--coverage-line --coverage-user $(COV_HOOK)") \
+	  2>&1 | tee $(BUILD)/results-unit.txt
 
 test-top:
-	mkdir -p $(BUILD)
+	mkdir -p $(BUILD) $(if $(COVERAGE),$(COV_DIR)/dat/top)
 	rm -f $(BUILD)/results-top.txt
-	set -o pipefail; $(MAKE) -C dv test BUILD=$(BUILD)/dv JOBS=$(JOBS) 2>&1 | tee $(BUILD)/results-top.txt
+	set -o pipefail; $(TOP_COV) $(MAKE) -C dv test BUILD=$(TOP_BUILD) JOBS=$(JOBS) COVERAGE=$(COVERAGE) \
+	  2>&1 | tee $(BUILD)/results-top.txt
 
 model:
 	$(MAKE) -C model BUILD=$(BUILD)/model
@@ -65,8 +88,9 @@ model:
 formal:
 	python3 dv/formal/run.py --build $(BUILD)/formal
 
-coverage:
-	python3 dv/coverage/run.py --build $(BUILD)/coverage -j $(JOBS)
+coverage: suites
+	python3 dv/coverage/run.py --build $(COV_DIR) \
+	  --results $(BUILD)/results-unit.txt $(BUILD)/results-top.txt
 
 mutants:
 	python3 dv/mutants/run.py --ci --build $(BUILD)/mutants

@@ -7,6 +7,7 @@ BUILD ?= $(abspath $(DV)/../build/dv)
 RTL_F ?= $(abspath $(DV)/../rtl/tn_top.f)
 JOBS ?= $(shell nproc)
 SUITE ?= $(DV)/tests/cases/suite.txt
+COVERAGE ?=
 
 TB_SRCS := $(wildcard $(DV)/tb/*.cpp)
 TB_HDRS := $(wildcard $(DV)/tb/*.h)
@@ -14,24 +15,38 @@ RTL_SRCS := $(shell find $(DV)/../rtl $(DV)/formal/bind $(DV)/formal/checkers -n
 
 # Lint warnings are reported by the lint target, so they must not stop a
 # simulation build here.
-VFLAGS := --cc --exe --build -j $(JOBS) --top-module tn_top \
+VFLAGS := --cc --exe --build --top-module tn_top \
   --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
   -CFLAGS "-std=c++20 -O2 -I$(DV)/tb" \
   -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" $(EXTRA_VFLAGS)
+
+# A coverage build also writes the counters of each run, from the final
+# blocks of tn_top, into the folder named by TN_COVERAGE_DIR.
+ifneq ($(COVERAGE),)
+VFLAGS += --coverage-line --coverage-user
+COV_SRCS := $(DV)/coverage/tn_cov_final.sv $(DV)/coverage/tn_cov_dump.cpp
+endif
 
 # The formal checkers are bound into every simulation build, so each proved
 # property also runs as concurrent SVA in every test.
 BIND_F := $(abspath $(DV)/formal/bind/top.f)
 
 SIM := $(BUILD)/obj/Vtn_top
+FLAGS := $(BUILD)/obj/flags
 
 .PHONY: build test clean
 
 build: $(SIM)
 
-$(SIM): $(TB_SRCS) $(TB_HDRS) $(RTL_SRCS)
-	mkdir -p $(BUILD)/obj
-	verilator $(VFLAGS) -Mdir $(BUILD)/obj -F $(RTL_F) -F $(BIND_F) $(TB_SRCS) -o Vtn_top
+# The flags file is rewritten only when the command changes, so that a
+# coverage build and a plain one never share objects.
+COMMAND := verilator $(VFLAGS) -Mdir $(BUILD)/obj -F $(RTL_F) -F $(BIND_F) $(TB_SRCS) $(COV_SRCS) -o Vtn_top
+ifneq ($(filter build test,$(or $(MAKECMDGOALS),build)),)
+$(shell mkdir -p $(BUILD)/obj; echo '$(COMMAND)' | cmp -s - $(FLAGS) || echo '$(COMMAND)' > $(FLAGS))
+endif
+
+$(SIM): $(TB_SRCS) $(TB_HDRS) $(RTL_SRCS) $(COV_SRCS) $(FLAGS)
+	$(COMMAND) -j $(JOBS)
 
 test: build
 	python3 $(DV)/run_tests.py --sim $(SIM) --suite $(SUITE) \

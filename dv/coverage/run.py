@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Build the unit and top-level suites with coverage, run them and report."""
+"""Merge the counters of the suites' coverage run, report and check the targets."""
 
 import argparse
 import glob
@@ -11,42 +11,24 @@ import sys
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.abspath(os.path.join(HERE, "..", ".."))
 RTL = os.path.join(ROOT, "rtl")
-DV = os.path.join(ROOT, "dv")
 TARGET = 90.0
 
-# The top-level suite's own build flags, with coverage added
-COMMON = ["--cc", "--exe", "--build", "--assert", "--x-assign", "unique", "--x-initial", "unique",
-          "-Wno-fatal", "-Wno-lint", "-Wno-style", "--coverage-line", "--coverage-user"]
-HOOK = os.path.join(HERE, "tn_cov_dump.cpp")
-BIND = os.path.join(DV, "formal", "bind")
+RESULT = re.compile(r"^(\d+) passed, (\d+) failed", re.M)
 
 
-def sh(cmd, log, env=None, cwd=None):
-    with open(log, "w") as out:
-        return subprocess.run(cmd, stdout=out, stderr=subprocess.STDOUT, env=env, cwd=cwd).returncode
-
-
-def build_unit(unit, build, jobs):
-    # The unit Makefile knows each bench's top, file lists and parameters
-    obj = os.path.join(build, "unit", unit)
-    os.makedirs(obj, exist_ok=True)
-    cmd = ["make", "-C", os.path.join(DV, "unit"), "build-" + unit, "BUILD=" + os.path.join(build, "unit"),
-           "JOBS=" + str(jobs), "EXTRA_VFLAGS=--coverage-line --coverage-user " + HOOK]
-    return sh(cmd, os.path.join(obj, "make.log")) == 0
-
-
-def build_top(build, jobs):
-    obj = os.path.join(build, "top", "obj")
-    os.makedirs(obj, exist_ok=True)
-    tb = os.path.join(DV, "tb")
-    cmd = ["verilator"] + COMMON + ["-j", str(jobs), "--top-module", "tn_top", "-Mdir", obj,
-                                    "-F", os.path.join(RTL, "tn_top.f"),
-                                    "-F", os.path.join(BIND, "top.f"),
-                                    os.path.join(HERE, "tn_cov_final.sv"),
-                                    "-CFLAGS", "-std=c++20 -O2 -I" + tb,
-                                    "-MAKEFLAGS", "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2"]
-    cmd += sorted(glob.glob(os.path.join(tb, "*.cpp"))) + [HOOK, "-o", "Vtn_top"]
-    return sh(cmd, os.path.join(build, "top", "build.log")) == 0
+def suite_problems(path):
+    """A suite passes only when its last result line counts no failure."""
+    if not os.path.exists(path):
+        return [f"{path} is missing, so the suite did not run"]
+    text = open(path, errors="replace").read()
+    found = RESULT.findall(text)
+    if not found:
+        return [f"{path} has no result line"]
+    passed, failed = found[-1]
+    print(f"{os.path.basename(path)}: {passed} passed, {failed} failed")
+    if int(failed):
+        return [f"{os.path.basename(path)}: some tests failed in the coverage build"]
+    return []
 
 
 def parse_point(key):
@@ -97,52 +79,25 @@ def listed_with_reason(name, issues):
 
 def main():
     ap = argparse.ArgumentParser()
-    ap.add_argument("--build", required=True)
-    ap.add_argument("-j", type=int, default=os.cpu_count() or 2)
+    ap.add_argument("--build", required=True, help="coverage folder, with the counters under dat/")
+    ap.add_argument("--results", nargs="+", required=True, help="results files of the suites")
     args = ap.parse_args()
     build = os.path.abspath(args.build)
     dat = os.path.join(build, "dat")
     problems = []
 
-    # Unit suite
-    units = subprocess.run(["make", "-s", "--no-print-directory", "-C", os.path.join(DV, "unit"), "list"],
-                           check=True, stdout=subprocess.PIPE, text=True).stdout.split()
-    built = []
-    for unit in units:
-        if build_unit(unit, build, args.j):
-            built.append(unit)
-        else:
-            problems.append(f"unit {unit}: coverage build failed, see {build}/unit/{unit}/build.log")
-    os.makedirs(os.path.join(dat, "unit"), exist_ok=True)
-    env = dict(os.environ, TN_COVERAGE_DIR=os.path.join(dat, "unit"))
-    if built:
-        rc = sh([sys.executable, os.path.join(DV, "unit", "run_tests.py"), "--build",
-                 os.path.join(build, "unit"), "--units", " ".join(built)],
-                os.path.join(build, "unit", "results.txt"), env=env)
-        print(open(os.path.join(build, "unit", "results.txt")).read().splitlines()[-1])
-        if rc:
-            problems.append("unit suite: some tests failed in the coverage build")
-
-    # Top-level suite
-    os.makedirs(os.path.join(dat, "top"), exist_ok=True)
-    if build_top(build, args.j):
-        env = dict(os.environ, TN_COVERAGE_DIR=os.path.join(dat, "top"))
-        rc = sh([sys.executable, os.path.join(DV, "run_tests.py"),
-                 "--sim", os.path.join(build, "top", "obj", "Vtn_top"),
-                 "--suite", os.path.join(DV, "tests", "cases", "suite.txt"),
-                 "--known", os.path.join(DV, "known_issues.txt"),
-                 "--logs", os.path.join(build, "top", "logs"), "-j", str(args.j)],
-                os.path.join(build, "top", "results.txt"), env=env)
-        print(open(os.path.join(build, "top", "results.txt")).read().splitlines()[-1])
-        if rc:
-            problems.append("top-level suite: some tests failed in the coverage build")
-    else:
-        problems.append(f"top-level suite: coverage build failed, see {build}/top/build.log")
+    for path in args.results:
+        problems += suite_problems(path)
 
     # Merge
+    for suite in ("unit", "top"):
+        if not glob.glob(os.path.join(dat, suite, "*.dat")):
+            problems.append(f"the {suite} suite wrote no coverage counters")
     runs = glob.glob(os.path.join(dat, "*", "*.dat"))
     merged = os.path.join(build, "merged.dat")
     if not runs:
+        for p in problems:
+            print("coverage: " + p)
         print("coverage: no coverage data was written")
         return 1
     subprocess.run(["verilator_coverage", "--write", merged] + runs, check=True,

@@ -86,14 +86,14 @@ model:
 	$(MAKE) -C model BUILD=$(BUILD)/model
 
 formal:
-	python3 dv/formal/run.py --build $(BUILD)/formal
+	python3 dv/formal/run.py --build $(BUILD)/formal -j $(JOBS)
 
 coverage: suites
 	python3 dv/coverage/run.py --build $(COV_DIR) \
 	  --results $(BUILD)/results-unit.txt $(BUILD)/results-top.txt
 
 mutants:
-	python3 dv/mutants/run.py --ci --build $(BUILD)/mutants
+	python3 dv/mutants/run.py --ci --build $(BUILD)/mutants -j $(JOBS)
 
 synth:
 	$(MAKE) -C syn synth BUILD=$(BUILD)/synth

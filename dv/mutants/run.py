@@ -142,7 +142,7 @@ def run_test(test, rtl, work, args):
         unit, name = parts[1], parts[2]
         build = os.path.join(work, "unit")
         rc, _ = sh(["make", "-C", os.path.join(ROOT, "dv", "unit"), f"build-{unit}", f"RTL={rtl}",
-                    f"BUILD={build}"], log, args.build_timeout)
+                    f"BUILD={build}", f"JOBS={args.make_jobs}"], log, args.build_timeout)
         if rc is None:
             return "time-out"
         if rc != 0:
@@ -221,7 +221,7 @@ def prove(row, args):
     script = os.path.join(work, "equiv", row["id"])
     where = work
     if os.path.exists(script + ".eqy"):
-        cmd = ["eqy", "-f", script + ".eqy", "-d", os.path.join(work, "eqy"), "-j", str(os.cpu_count() or 2)]
+        cmd = ["eqy", "-f", script + ".eqy", "-d", os.path.join(work, "eqy"), "-j", str(args.jobs)]
     elif os.path.exists(script + ".ys"):
         cmd = ["yosys", "-q", "-l", os.path.join(work, "yosys.log"), "-s", script + ".ys"]
     elif os.path.exists(script + ".sby"):
@@ -314,8 +314,7 @@ def main():
         rtl = fresh_copy(work, args.rtl)
         # Every top-level build of this run compiles the same copy of the testbench
         shutil.copytree(os.path.join(ROOT, "dv", "tb"), args.top_tb)
-        rc = build_top(rtl, os.path.join(work, "top"), os.path.join(work, "run.log"), args,
-                       os.cpu_count() or 2)
+        rc = build_top(rtl, os.path.join(work, "top"), os.path.join(work, "run.log"), args, args.jobs)
         print(f"top-level build of the unchanged RTL: {'ok' if rc == 0 else 'failed'}, "
               f"{time.time() - start:.0f} s", flush=True)
         if rc == 0:
@@ -326,7 +325,7 @@ def main():
               f"{row['file']}:{row['line']}{what}", flush=True)
 
     pool = concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs)
-    args.make_jobs = max(1, (os.cpu_count() or 2) // args.jobs)
+    args.make_jobs = max(1, args.jobs // len(rows))
 
     # Proofs, unit baselines and the top-level build need nothing else, so they start at once
     proof_runs = [pool.submit(timed_proof, r) for r in rows if r["id"] in proved]

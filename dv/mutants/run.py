@@ -327,14 +327,15 @@ def main():
     pool = concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs)
     args.make_jobs = max(1, args.jobs // len(rows))
 
-    # Proofs, unit baselines and the top-level build need nothing else, so they start at once
-    proof_runs = [pool.submit(timed_proof, r) for r in rows if r["id"] in proved]
+    # The top-level build, unit baselines and proofs need nothing else, so they are queued at
+    # once. The build goes first because the top-level rows wait for it.
+    proof_rows = [r for r in rows if r["id"] in proved]
     rows = [r for r in rows if r["id"] not in proved]
     tests = sorted({r["test"] for r in rows})
     top_tests = [t for t in tests if t.startswith("top/")]
-    pending = {pool.submit(baseline, t, args): t for t in tests if t not in top_tests}
-    if top_tests:
-        pending[pool.submit(build_base)] = None
+    pending = {pool.submit(build_base): None} if top_tests else {}
+    pending.update({pool.submit(baseline, t, args): t for t in tests if t not in top_tests})
+    proof_runs = [pool.submit(timed_proof, r) for r in proof_rows]
 
     # Each test must pass on the unchanged RTL, or a failure says nothing about the mutant.
     # A row starts as soon as its own baseline has passed.

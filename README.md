@@ -91,6 +91,22 @@ coverage and checks the 90% target. `make mutants` runs the mutant rows of
 the units listed in `dv/mutants/ci_units.txt`. `make test` runs the unit
 and top-level suites and ends with one `N passed, N failed` line.
 
+We measured each CI stage with `JOBS=4` (mutants and formal with `JOBS=2`
+each, side by side) on an 8-core machine that two layouts and other builds
+were loading, with this release's RTL and the coverage builds of both
+suites. CPU time is the figure to go by there, and the same work varied by
+up to a third with the load. The wall times are estimates for an idle
+8-core machine, from the CPU time and each stage's longest serial step.
+
+| stage | make target | CPU minutes | wall minutes on 8 cores |
+| --- | --- | --- | --- |
+| lint | `lint` | 0.1 | 0.1 |
+| elaboration | `elab` | 0.2 | 0.2 |
+| formal, 20 tasks, one per core | `formal` | 12.4 | 3.5 |
+| unit and top-level suites, run once in the coverage build | `coverage`, `test` | 24.2 | 5 |
+| mutants, 26 runs and 4 proofs | `mutants` | 13.9 | 3 |
+| whole CI run | `lint elab formal coverage mutants test` | 51 | 12 |
+
 Outside CI, `make model` runs the Murphi models (Debian package `rumur`),
 `make synth` synthesizes and times the whole design on ASAP7 (about 30
 minutes) and checks its reset from X in Icarus, `make -C syn synth-<unit>`

@@ -534,8 +534,12 @@ module tn_irq
       en_q <= msix_en_i;
       fmask_q <= msix_fmask_i;
       s1_valid_q <= send && !clr_i;
-      s1_vec_q <= fire_vec;
-      s1_held_q <= s1_held_d;
+      // Loaded only with a message, because the vector of an idle cycle can
+      // come from storage that is unwritten after reset
+      if (send) begin
+        s1_vec_q  <= fire_vec;
+        s1_held_q <= s1_held_d;
+      end
       rb_hold_q <= rb_take;
       rb_rsp_valid_q <= rb_hold_q;
       if (rb_take) begin

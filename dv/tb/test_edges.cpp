@@ -782,19 +782,6 @@ static CmdP two_page_download(Env& env) {
   return c;
 }
 
-// Waits for the next admin command in the mailbox and pops it
-static Task<int> pop_admin(Env& env) {
-  uint64_t t0 = env.now;
-  for (;;) {
-    uint32_t pop = co_await env.apb.read(F_MB_POP);
-    if (pop >> 31) co_return (int)(pop & 1023);
-    if (env.now - t0 > 20000) break;
-    co_await cycles(20);
-  }
-  fail("no admin command reached the mailbox");
-  co_return -1;
-}
-
 // One host-to-buffer transfer request of a page
 static Task<> xfer_page(Env& env, unsigned tag, uint64_t buf_addr, unsigned offset) {
   co_await env.apb.write(F_XFER_ADDR_LO, (uint32_t)buf_addr);

@@ -19,18 +19,6 @@ static Task<> own_mailbox(Env& env, bool own) {
   if (!own) co_await env.apb.write(F_EVT_STATUS, bits);
 }
 
-static Task<int> pop_admin(Env& env) {
-  uint64_t t0 = env.now;
-  for (;;) {
-    uint32_t pop = co_await env.apb.read(F_MB_POP);
-    if (pop >> 31) co_return (int)(pop & 1023);
-    if (env.now - t0 > 20000) break;
-    co_await cycles(20);
-  }
-  fail("no admin command reached the mailbox");
-  co_return -1;
-}
-
 static CmdP identify(Env& env) {
   auto c = env.new_cmd(0x06);
   c->c2h = true;

@@ -18,18 +18,6 @@ CmdP log_page_cmd(Env& env, size_t len) {
   return c;
 }
 
-Task<int> pop_tag(Env& env) {
-  uint64_t t0 = env.now;
-  for (;;) {
-    uint32_t pop = co_await env.apb.read(F_MB_POP);
-    if (pop >> 31) co_return (int)(pop & 1023);
-    if (env.now - t0 > 20000) break;
-    co_await cycles(20);
-  }
-  fail("no admin command reached the mailbox");
-  co_return -1;
-}
-
 Task<bool> write_refused(Env& env, uint32_t addr, uint32_t data) {
   auto op = env.apb.push(true, addr, data);
   co_await until([o = op.get()] { return o->done; });
@@ -114,7 +102,7 @@ TB_TEST(mbox_unowned_tags) {
   // Owned from the pop, refused again once its completion is taken
   auto c = log_page_cmd(env, 8192);
   env.submit(0, c);
-  int tag = co_await pop_tag(env);
+  int tag = co_await pop_admin(env);
   if (tag < 0) co_return;
   co_await expect_taken(env, F_MB_HOLD, 1u << 31 | tag, "hold of a popped tag");
   co_await expect_taken(env, F_MB_HOLD, (uint32_t)tag, "release of a popped tag");
@@ -136,7 +124,7 @@ TB_TEST(mbox_unowned_tags) {
   // Popped before a pin reset, with the stale context still in the RAM
   auto d = log_page_cmd(env, 8192);
   env.submit(0, d);
-  int stale = co_await pop_tag(env);
+  int stale = co_await pop_admin(env);
   if (stale < 0) co_return;
   done = env.xfer_done.size();
   TB_CHECK(!co_await request_page(env, stale, 0, 8192), "page 0 of popped tag %d refused", stale);
@@ -162,7 +150,7 @@ TB_TEST(mbox_unowned_tags) {
   // MB_REFUSE is kept through that reset.
   auto e = log_page_cmd(env, 4096);
   env.submit(0, e);
-  int old = co_await pop_tag(env);
+  int old = co_await pop_admin(env);
   if (old < 0) co_return;
   co_await expect_taken(env, F_MB_HOLD, 1u << 31 | old, "hold before the controller reset");
   co_await expect_refused(env, F_CPL_CTRL, 21, REQ_CPL, "completion of tag 21");
@@ -180,7 +168,7 @@ TB_TEST(mbox_unowned_tags) {
   // clear. The request right behind CTL_ACK finds the tag released.
   auto f = log_page_cmd(env, 4096);
   env.submit(0, f);
-  int late = co_await pop_tag(env);
+  int late = co_await pop_admin(env);
   if (late < 0) co_return;
   env.fw_auto_ack_reset = false;
   uint64_t quiet = env.evt_count[EV_RESET_QUIET];

@@ -50,6 +50,19 @@ inline Task<bool> bringup(Env& env, unsigned queues = 1, unsigned size = 64) {
   co_return true;
 }
 
+// Waits for the next admin command in the mailbox and pops it
+inline Task<int> pop_admin(Env& env) {
+  uint64_t t0 = env.now;
+  for (;;) {
+    uint32_t pop = co_await env.apb.read(F_MB_POP);
+    if (pop >> 31) co_return (int)(pop & 1023);
+    if (env.now - t0 > 20000) break;
+    co_await cycles(20);
+  }
+  fail("no admin command reached the mailbox");
+  co_return -1;
+}
+
 // Asks for quiescence and waits for the answer; true when accepted
 inline Task<bool> quiesce(Env& env) {
   env.qc.request();

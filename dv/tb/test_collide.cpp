@@ -1458,4 +1458,197 @@ TB_TEST(collide_shutdown_doorbell) {
   co_await env.drain();
 }
 
+// Masks that meet a message at the head of the tn_irq message queue. First
+// the CQE of a Flush on vector 1 goes into the host write queue among the
+// data bursts of a read, so its message can be left waiting for room when
+// vector 1 is masked. Then the release of vector 5 and the message of a CQE
+// on it wait behind the release of vector 4, a short mask marks both held,
+// and AWREADY comes back around the unmask. The reference model judges every
+// message.
+TB_TEST(collide_msix_head) {
+  if (!co_await bringup(env, 5, 64)) co_return;
+  fast_peers(env);
+  env.msix_mask_race = true;
+  env.msix_ref_checks = true;
+  env.strict_msix = false;
+
+  struct Sent {
+    unsigned vector;
+    uint64_t aw;
+    uint32_t data;
+  };
+  auto sent = std::make_shared<std::vector<Sent>>();
+  env.on_msix_write = [sent](unsigned v, const HostWrite& w, uint64_t, uint32_t data) {
+    sent->push_back({v, w.aw_cycle, data});
+  };
+  auto from = [sent](uint64_t start, int vector) {
+    unsigned n = 0;
+    for (auto& m : *sent)
+      if (m.aw >= start && (vector < 0 || m.vector == (unsigned)vector)) n++;
+    return n;
+  };
+  auto pba_matches = [&env](uint32_t word, const char* what) {
+    for (unsigned v = 1; v <= 5; v++)
+      TB_CHECK(((word >> v) & 1) == env.ref.msix.pba(v), "%s: PBA bit %u reads %u, the model gives %u", what, v,
+               (word >> v) & 1, env.ref.msix.pba(v));
+  };
+  auto mask_vectors = [&env](std::vector<unsigned> vectors, uint32_t value) -> Task<> {
+    for (unsigned v : vectors) co_await env.bar.write(0x200c + 16 * v, value);
+  };
+  auto hold_flush = std::make_shared<bool>(false);
+  env.be.hold_if = [hold_flush](const BeDesc& d) { return *hold_flush && d.op == BE_FLUSH; };
+  static const char* const names[] = {"vector", "function", "enable"};
+  uint32_t data = 0x7000;
+  uint64_t lba = 0;
+  char what[96];
+  unsigned went_late = 0, held_back = 0;
+
+  // Message withdrawn while presented
+  for (int cause = 0; cause < 3 && !log().failed; cause++) {
+    for (bool ahead : {false, true}) {
+      for (int d = 24; d <= 47 && !log().failed; d++) {
+        std::snprintf(what, sizeof what, "%s mask%s, offset %d", names[cause], ahead ? " behind a release" : "", d);
+        uint64_t before = env.msix_count[1];
+        if (ahead) {
+          co_await mask_vectors({2}, 1);
+          co_await env.wait_done(env.submit(2, env.make_flush(1)));
+          co_await cycles(100);
+        }
+        env.host.hold_aw = true;
+        if (ahead) {
+          co_await mask_vectors({2}, 0);
+          co_await cycles(20);
+        }
+
+        // The offsets put the Flush CQE ahead of, among and behind the first
+        // bursts of the read, whose timing varies from round to round
+        *hold_flush = true;
+        uint64_t descs = env.be.descs;
+        auto x = env.submit(1, env.make_flush(1));
+        co_await until([&env, descs] { return env.be.descs > descs; });
+        descs = env.be.descs;
+        auto y = env.submit(3, env.make_rw(false, 1, lba, 7));
+        lba += 8;
+        co_await until([&env, descs] { return env.be.descs > descs; });
+        co_await cycles(d);
+        *hold_flush = false;
+        co_await cycles(30);
+
+        uint64_t start = env.now + 1;
+        if (cause == 1) env.top->msix_fmask_i = 1;
+        if (cause == 2) env.top->msix_en_i = 0;
+        if (!cause) {
+          auto w = env.bar.post(0x200c + 16, 1);
+          co_await op_done(w);
+          start = w->b_valid;
+        }
+        co_await cycles(40);
+        env.host.hold_aw = false;
+        if (!co_await done_within(x, 5000) || !co_await done_within(y, 5000)) {
+          fail("%s: command not completed", what);
+          break;
+        }
+        co_await cycles(200);
+
+        // Late messages from cycle S
+        unsigned late = from(start, cause ? -1 : 1);
+        TB_CHECK(late <= MSIX_LATE_MESSAGES, "%s: %u messages from S @%llu, limit %u", what, late,
+                 (unsigned long long)start, MSIX_LATE_MESSAGES);
+        for (auto& m : *sent) {
+          if (m.aw < start || (m.vector != 1 && !cause)) continue;
+          TB_CHECK(env.aw_rank(start, m.aw) <= MSIX_LATE_HANDSHAKES,
+                   "%s: vector %u message is AW handshake %u from S, limit %u", what, m.vector,
+                   env.aw_rank(start, m.aw), MSIX_LATE_HANDSHAKES);
+        }
+
+        // Sent or pending, never both
+        uint64_t count = env.msix_count[1] - before;
+        uint32_t pba = co_await env.bar.read(0x3000);
+        bool pending = (pba >> 1) & 1;
+        TB_CHECK(count + pending == 1, "%s: %llu messages sent and PBA bit %u for one CQE", what,
+                 (unsigned long long)count, pending);
+        (pending ? held_back : went_late)++;
+        pba_matches(pba, what);
+
+        // New data under the mask, then one release carrying it
+        data++;
+        co_await env.bar.write(0x2008 + 16, data);
+        uint64_t unmask = env.now;
+        if (cause == 1) env.top->msix_fmask_i = 0;
+        if (cause == 2) env.top->msix_en_i = 1;
+        if (!cause) co_await mask_vectors({1}, 0);
+        co_await cycles(200);
+        TB_CHECK(from(unmask, 1) == (pending ? 1u : 0u), "%s: unmask sent %u messages with PBA bit %u", what,
+                 from(unmask, 1), pending);
+        for (auto& m : *sent)
+          if (m.vector == 1 && m.aw >= unmask)
+            TB_CHECK(m.data == data, "%s: release of vector 1 carries data %x, the entry holds %x", what, m.data, data);
+        TB_CHECK(env.msix_count[1] - before == 1, "%s: %llu messages in all for one CQE", what,
+                 (unsigned long long)(env.msix_count[1] - before));
+        pba = co_await env.bar.read(0x3000);
+        TB_CHECK(!(pba & 2), "%s: PBA %x after the unmask", what, pba);
+        pba_matches(pba, what);
+      }
+    }
+  }
+
+  std::printf("FIGURE collide_msix_head vector 1 messages sent late in %u rounds, held in the PBA in %u\n", went_late,
+              held_back);
+
+  // Held messages dropped as their vector is released
+  const unsigned v = 5;
+  for (unsigned pulse : {0u, 2u}) {
+    for (int d = -4; d <= 4 && !log().failed; d++) {
+      std::snprintf(what, sizeof what, "mask pulse %u, AWREADY offset %d", pulse, d);
+      uint64_t round = env.now;
+      co_await mask_vectors({2, 3, 4, 5}, 1);
+      std::vector<CmdP> cmds;
+      for (unsigned q = 2; q <= 5; q++) cmds.push_back(env.submit(q, env.make_flush(1)));
+      for (auto& c : cmds) co_await env.wait_done(c);
+      co_await cycles(100);
+      uint32_t pba = co_await env.bar.read(0x3000);
+      TB_CHECK((pba & 0x3e) == 0x3c, "%s: PBA %x before the releases", what, pba);
+
+      // Releases of 2 and 3 fill the beat buffer, 4 and 5 wait behind them
+      env.host.hold_aw = true;
+      co_await mask_vectors({2, 3, 4, 5}, 0);
+      co_await cycles(30);
+      auto y = env.submit(v, env.make_flush(1));
+      co_await until([&env] { return env.be.idle(); });
+      co_await cycles(100);
+
+      auto w = env.bar.post(0x200c + 16 * v, 1);
+      co_await op_done(w);
+      uint64_t start = w->b_valid;
+      co_await cycles(pulse);
+      RegOpP u;
+      std::function<void()> unmask = [&env, &u, v] { u = env.bar.post(0x200c + 16 * v, 0); };
+      std::function<void()> let_go = [&env] { env.host.hold_aw = false; };
+      co_await at_offset(d, unmask, let_go);
+      co_await op_done(u);
+      if (!co_await done_within(y, 5000)) {
+        fail("%s: command not completed", what);
+        break;
+      }
+      co_await cycles(200);
+
+      for (unsigned a = 2; a <= 4; a++)
+        TB_CHECK(from(round, a) == 1, "%s: vector %u sent %u messages for its pending bit", what, a, from(round, a));
+      unsigned late = from(start, v);
+      TB_CHECK(late <= MSIX_LATE_MESSAGES, "%s: %u messages of vector %u from S @%llu, limit %u", what, late, v,
+               (unsigned long long)start, MSIX_LATE_MESSAGES);
+      TB_CHECK(from(round, v) >= 1 && from(round, v) <= 2,
+               "%s: %u messages of vector %u for its pending bit and one CQE", what, from(round, v), v);
+      pba = co_await env.bar.read(0x3000);
+      TB_CHECK(!(pba & 0x3e), "%s: PBA %x after every vector was unmasked", what, pba);
+      pba_matches(pba, what);
+    }
+  }
+  env.be.hold_if = nullptr;
+  env.on_msix_write = nullptr;
+  env.msix_mask_race = false;
+  env.msix_ref_checks = false;
+  co_await env.drain();
+}
+
 }  // namespace tb

@@ -33,6 +33,18 @@ the ASAP7 fake macros offer. Units that need a partial write keep the fields
 in separate RAMs or read, merge and write back, with their own bypass for
 back-to-back operations.
 
+Storage and reset
+~~~~~~~~~~~~~~~~~
+
+Data storage in flops and RAMs has no reset, but a field that the reader
+takes into control state (a length that feeds a counter, a last flag that
+ends a burst) must read as a known value even from an entry that was never
+written. A select in the RTL is not enough, because synthesis may merge it
+into the adder behind it, and the netlist then passes an unknown through.
+``tn_fifo`` keeps the bits set in its ``RESET_MASK`` parameter in flops
+with a reset and the rest in plain flops, so we give it the control fields
+of each entry. ``gl_reset_check`` checks the result on the netlist.
+
 RAM FIFO
 ~~~~~~~~
 

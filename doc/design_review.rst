@@ -303,7 +303,7 @@ fault.
        specification gives under Masking under traffic.
      - ``msix_mask_queued`` and ``msix_rewrite_masked`` (fail before),
        ``collide_msix_mask`` (now checks the bound as a number),
-       ``msix_mask_pulse``
+       ``msix_mask_pulse``, ``collide_msix_head``
    * - CR-11
      - After a pin reset, controller reset or FLR, firmware writes
        XFER_CTRL for a tag it popped before the reset or never popped. The

@@ -41,7 +41,8 @@ draws almost nothing.
   shutdown, controller reset and function level reset under load.
 - The admin queue pair and 128 I/O queue pairs of up to 65,536 entries,
   created in hardware by Create I/O SQ and Create I/O CQ. Other admin
-  commands go to firmware through a mailbox with data transfer requests.
+  commands go to firmware through a mailbox with data transfer requests,
+  which it takes only for tags firmware has popped and not yet completed.
 - Shadow doorbells at a 4-byte stride. A doorbell to a queue that does not
   exist, beyond the queue size or past the CQ tail is dropped and raises an
   event to firmware.
@@ -93,10 +94,12 @@ and top-level suites and ends with one `N passed, N failed` line.
 
 We measured each CI stage with `JOBS=4` (mutants and formal with `JOBS=2`
 each, side by side) on an 8-core machine that two layouts and other builds
-were loading, with this release's RTL and the coverage builds of both
-suites. CPU time is the figure to go by there, and the same work varied by
-up to a third with the load. The wall times are estimates for an idle
-8-core machine, from the CPU time and each stage's longest serial step.
+were loading, on the RTL before this release's design fixes, with 20 formal
+tasks. CPU time is the figure to go by there, and the same work varied by
+up to a third with the load. The wall times per stage are estimates for an
+idle 8-core machine, from the CPU time and each stage's longest serial
+step. The last row is one measured `.ci/run` of this release's tree with
+`JOBS=5`, an empty HOME and `CI=true`, beside a layout and a synthesis.
 
 | stage | make target | CPU minutes | wall minutes on 8 cores |
 | --- | --- | --- | --- |
@@ -105,7 +108,12 @@ up to a third with the load. The wall times are estimates for an idle
 | formal, 20 tasks, one per core | `formal` | 12.4 | 3.5 |
 | unit and top-level suites, run once in the coverage build | `coverage`, `test` | 24.2 | 5 |
 | mutants, 26 runs and 4 proofs | `mutants` | 13.9 | 3 |
-| whole CI run | `lint elab formal coverage mutants test` | 51 | 12 |
+| whole CI run, estimate from the rows above | `lint elab formal coverage mutants test` | 51 | 12 |
+| whole CI run, measured, 21 formal tasks | `bash .ci/run` | 71.7 | 17.9 (loaded machine) |
+
+When `coverage` and `test` are both goals, as in CI, the pass or fail of
+every test comes from the coverage-instrumented build. `make test` alone
+runs the plain build.
 
 Outside CI, `make model` runs the Murphi models (Debian package `rumur`),
 `make synth` synthesizes and times the whole design on ASAP7 (about 30
@@ -130,12 +138,12 @@ uniform from 200 to 1,000 cycles in every top-level test.
 | back-end response to CQE write | 10 cycles | within 16 cycles | `test` (cpl_latency) |
 | fetch, PRP, DMA clock enables at 20,000 4 KiB reads/s on one queue | 0.07%, 0.04%, 0.73% of cycles | at most 2% of cycles | `test` (low_rate_power) |
 | doorbell to a quiesced instance to SQE read | 22 cycles | within 48 cycles | `test` (qchan_wake_latency) |
-| SymbiYosys tasks at 4 queues and 16 tags | 20 of 20 pass: 5 proofs for every depth, 6 bounded at 8 to 16 cycles, 9 covers | the first three invariants proved | `formal` |
-| RTL line and branch coverage | 99.0%, 98.1% | 90% of lines and branches | `coverage` |
-| cover points hit | 39 of 39 | all | `coverage` |
-| worst setup slack, slow corner, before placement | +176.1 ps, no failing endpoint | 0 | `synth` |
-| cells, area (macros included) | 317,857, 95,673 um2 | | `synth` |
-| control outputs unknown after reset from X | 197 of 200 cycles (`qactive_o`, `aspm_idle_o`) | 0 | `synth` (gl_reset_check) |
+| SymbiYosys tasks at 4 queues and 16 tags | 21 of 21 pass: 5 proofs for every depth, 7 bounded at 8 to 16 cycles, 9 covers | the first three invariants proved | `formal` |
+| RTL line and branch coverage | 99.0%, 98.3% | 90% of lines and branches | `coverage` |
+| cover points hit | 42 of 42 | all | `coverage` |
+| worst setup slack, slow corner, before placement | +169.0 ps, no failing endpoint | 0 | `synth` |
+| cells, area (macros included) | 318,273, 95,732 um2 | | `synth` |
+| control outputs unknown after reset from X | 0 of 200 cycles, and no flop with reset or clock gate enable unknown | 0 | `synth` (gl_reset_check) |
 | gate-level Write and Read with CQEs and MSI-X | pass, 883 cycles | pass | `gl_test` |
 | mutants killed or proved equivalent | 30 of 30 (26 killed, 4 proved), none waived | 30, at most two waived | `mutants` |
 
@@ -143,9 +151,8 @@ The payload figures count payload beats per clock cycle over the middle of
 the run, which can never exceed their share of the beats on the channel
 (1.000 and 0.998 in the same runs).
 
-The `synth`, `gl_reset_check` and `gl_test` figures come from the RTL
-before its last change, which stops tn_irq from starting MSI-X messages
-during a reset (one port and a few gates in tn_irq).
+The `synth`, `gl_reset_check` and `gl_test` figures come from the final
+RTL of this release.
 
 Layout runs each unit alone from one `config.mk` and one SDC (`make pnr`,
 one `pnr-<unit>` target a unit), with setup and hold slack taken from the
@@ -157,22 +164,30 @@ and constraints:
 | tn_arb | 3,849 | 375 | 3,990 | 0 | +137.6, +814.9 ps | +72.4, +26.9 ps | `pnr` (pnr-arb) |
 | tn_ctl | 2,951 | 325 | 2,862 | 0 | +565.5, +686.6 ps | +71.8, +27.4 ps | `pnr` (pnr-ctl) |
 | tn_pwr | 661 | 73 | 599 | 0 | +133.6, +325.7 ps | +57.3, +20.8 ps | `pnr` (pnr-pwr) |
-| tn_regs | 5,325 | 620 | 5,265 | 0 | +654.1, +728.1 ps | +72.4, +27.3 ps | `pnr` (pnr-regs) |
+| tn_qtab (reduced sizes) | 17,595 | 2,462 | 16,864 | 0 | +244.2, +531.9 ps | +73.5, +27.7 ps | `pnr` (pnr-qtab) |
+| tn_regs | 5,411 | 626 | 5,352 | 0 | +640.3, +725.3 ps | +68.5, +24.0 ps | `pnr` (pnr-regs) |
 
-The other units are listed in the known issues.
+tn_qtab and tn_cmd are laid out at the reduced sizes (`TN_SMALL`, 4 queues
+and 16 tags), because at full size they are past what the flow routes in a
+session. The other units are listed in the known issues.
+
+Release 1.0 is not named. Its criteria that are still open: `make pnr` of
+tn_cmd, tn_cq, tn_dma, tn_hif, tn_irq, tn_prp and tn_sqf on this release's
+RTL and constraints, and a `.ci/run` on the release tree.
 
 ## Known issues
 
 | issue | reason |
 | --- | --- |
-| `make pnr` has not finished for tn_cmd, tn_cq, tn_dma, tn_hif, tn_irq, tn_prp, tn_qtab and tn_sqf with this release's constraints, after two attempts each. | Their runs used the constraints before the last change to the port delays, and predate the last fixes to tn_hif, tn_cmd and tn_irq. With those constraints every one of them got through CTS and hold repair (to +5 ps), and six through global routing with positive setup and hold slack at the slow corner (best, tn_dma: +194.5 and +22.3 ps). tn_qtab was routed with DRC 0 and failed its own fast-corner hold by 22.6 ps at its ports, and meets setup and hold at both corners when the same layout is timed with this release's constraints. The kernel stopped the detailed routing of tn_cq, tn_dma, tn_irq, tn_prp and tn_sqf when eight routes at once ran the machine out of memory, and tn_cmd and tn_hif were stopped in global routing for time. Synthesis and layout (Layout) gives each unit's figures. |
+| `make pnr` has not passed for tn_cmd, tn_cq, tn_dma, tn_hif, tn_irq, tn_prp and tn_sqf on this release's RTL and constraints. | The RTL of tn_cmd, tn_dma, tn_irq, tn_prp and tn_sqf changed in this release (mailbox tag ownership, reset FIFO fields, the MSI-X mask check), so their earlier runs no longer count. tn_hif (unchanged RTL) was laid out again on this release's constraints: CTS and hold repair took it to +5.0 ps, and its detailed routing had not finished when the session's time ran out. A tn_cq run was stopped in detailed routing because it and the tn_hif route together needed more memory than the machine has. The best earlier figures, after global routing on the constraints before the last port-delay change, were positive at the slow corner for tn_cq, tn_dma, tn_irq, tn_prp and tn_sqf (best, tn_dma: +194.5 and +22.3 ps), and tn_cmd stopped in global routing. Synthesis and layout (Layout) gives each unit's figures. |
 | The gate-level top-level test (`make gl_test`) starts every flop without reset and every RAM macro at 0 (or 1), not unknown. | With those flops unknown, the synthesized cone of the DMA read planner's offset turns unknown at its first load although the RTL selects a known value. With the macros unknown, the load of the admin CQ reads an unwritten table entry, and the synthesized cone of the new phase bit, which the RTL sets to 1 whatever was read, turns unknown and reaches the CQE. The test passes from 0 and from 1 alike (Synthesis and layout, Gate-level top-level test). The reset from unknown state is checked by `gl_reset_check`. |
-| `gl_reset_check` fails on the netlist of this release's RTL: `qactive_o` is unknown from the third cycle after reset and `aspm_idle_o` from the eleventh. | Gate-level X pessimism in the synthesized cone of the C2H owed-byte counter of tn_dma (`owed_q`). Its adder merges the select of a length read from an unwritten, unreset FIFO entry, so the unknown length bits meet in XNOR and AO21 gates before the select masks them. The cone gives 0 for every two-valued setting of those bits, and the check passes with them forced to 0 or to 1. The counter's idle term reaches `qactive_o` through tn_pwr. The netlist of the RTL before this release's last four design fixes passed, with the same tn_dma source. |
-| MSI-X messages already read out of the table when `msix_fmask_i` rises or `msix_en_i` falls can still be presented on AW afterwards, with no bound while the host write port is held (`collide_msix_mask`, failing). | tn_irq checks the function mask when it picks a vector, and a message that has left the table waits in tn_irq's queues and in tn_hif's write queue, which do not look at the mask again. |
+| In tn_sqf, tn_irq_coal and tn_cmd_mbox, control state is still computed from storage without a reset, behind a select. | `gl_reset_check` finds every control output and every flop with reset known after reset on this release's netlist, but another synthesis may merge a select into the logic behind it. The tn_sqf case (`avail_q`) has the adder shape that failed in tn_dma_c2h, and its fix needs about 320 reset flops. Synthesis and layout (Control state from unwritten storage) lists each case. |
+| A queued MSI-X message dropped because its vector was masked, followed by a CQE on the same vector after the unmask, can give one extra message for that vector. | The drop sets the PBA bit and the release after the unmask sends one message as well as the new CQE's. A message is never lost, and the host finds the CQ entries either way. |
+| The SQE window (MB_SEL) shows the stored SQE of any tag, also one left from before a reset. | Only firmware reads the window, and the command context RAM is not cleared by a reset. Transfers and completions for such a tag are refused. |
+| A firmware transfer request can wait more than 64,000 cycles behind I/O data moves on a slow host (`mbox_misuse_mix` seeds 50 and 52, outside the suite). | Firmware transfers share the data mover with I/O, and the specification gives no bound for them. |
 | A stray host R or B beat that arrives while the instance is quiesced (Q_STOPPED) is taken but not reported. | tn_hif's clock is stopped while its ready outputs stay high, and host R and B valids are not wake sources. |
-| After a pin reset, the mailbox accepts a data transfer request for a tag that no command owns and moves data to host memory from the stale context of that tag. | The specification does not say that such a request is refused. A firmware that follows the mailbox rules never sends one. |
 | While the buffer write channel is held, a Read or Dataset Management command fetched behind a write still waits for the channel to move. Flush and Write Zeroes pass the stalled write on their own path (`dispatch_under_write_hold`). | PRP records of all data commands come from tn_prp in one order, so the chunk sequencer takes data commands in order, and the write chunks ahead wait for tn_dma, whose chunk table stays full while buffer writes are held. |
-| Most cross-unit invariants are proved by bounded checks. The MSI-X-after-CQE rule of tn_irq, the reserve bound, the host write order of tn_hif and the tag rules of tn_sqf hold at every depth, the last with at most four fetches open. | The tag-life argument joins the complete tn_sqf proof with tn_cmd, tn_cq and tn_qtab proofs of depth 10 to 16 and holds to 10 cycles, which does not reach a back-end completion or a data move. Formal proofs (Depths) gives each depth and what it covers. |
+| Most cross-unit invariants are proved by bounded checks. The MSI-X-after-CQE rule of tn_irq, the reserve bound, the host write order of tn_hif and the tag rules of tn_sqf hold at every depth, the last with at most four fetches open. | The tag-life argument joins the complete tn_sqf proof with tn_cmd, tn_cq and tn_qtab proofs of depth 10 to 16 and holds to 10 cycles, which does not reach a back-end completion or a data move. Another attempt at complete proofs of those three did not close: k-induction over tn_cq stage invariants on its steady path, and PDR on the other two. Formal proofs (Depths) gives each depth, what it covers and the attempts. |
 | A CQE's SQHD covering its own entry rests on a pipeline margin of one cycle. | The fetch-done reaches the queue table two cycles after the last beat and tn_cq reads the head at least two cycles after it takes the completion. A checker bound into every top-level test asserts the rule. |
 | One CQ drains one parked entry per pipeline round trip (about 7 cycles). | Drain rate only. Drain-ready CQs take turns. |
 | Entries reserved but not yet read when fetch stops (shutdown, reset) are dropped. | They are recovered only by the next controller clear. |

@@ -164,22 +164,24 @@ and constraints:
 | tn_arb | 3,849 | 375 | 3,990 | 0 | +137.6, +814.9 ps | +72.4, +26.9 ps | `pnr` (pnr-arb) |
 | tn_ctl | 2,951 | 325 | 2,862 | 0 | +565.5, +686.6 ps | +71.8, +27.4 ps | `pnr` (pnr-ctl) |
 | tn_pwr | 661 | 73 | 599 | 0 | +133.6, +325.7 ps | +57.3, +20.8 ps | `pnr` (pnr-pwr) |
+| tn_hif | 51,762 | 21,353 | 52,944 | 0 | +7.4, +442.2 ps | +73.8, +2.5 ps | `pnr` (pnr-hif) |
 | tn_qtab (reduced sizes) | 17,595 | 2,462 | 16,864 | 0 | +244.2, +531.9 ps | +73.5, +27.7 ps | `pnr` (pnr-qtab) |
 | tn_regs | 5,411 | 626 | 5,352 | 0 | +640.3, +725.3 ps | +68.5, +24.0 ps | `pnr` (pnr-regs) |
 
 tn_qtab and tn_cmd are laid out at the reduced sizes (`TN_SMALL`, 4 queues
-and 16 tags), because at full size they are past what the flow routes in a
-session. The other units are listed in the known issues.
+and 16 tags), because at full size (58,000 and 71,000 cells) they are past
+what the flow routes in a few hours on this machine. The other units are
+listed in the known issues.
 
-Release 1.0 is not named. Its criteria that are still open: `make pnr` of
-tn_cmd, tn_cq, tn_dma, tn_hif, tn_irq, tn_prp and tn_sqf on this release's
-RTL and constraints, and a `.ci/run` on the release tree.
+Release 1.0 is not named. The criterion still open is `make pnr` of tn_cmd,
+tn_cq, tn_dma, tn_irq, tn_prp and tn_sqf on this release's RTL and
+constraints.
 
 ## Known issues
 
 | issue | reason |
 | --- | --- |
-| `make pnr` has not passed for tn_cmd, tn_cq, tn_dma, tn_hif, tn_irq, tn_prp and tn_sqf on this release's RTL and constraints. | The RTL of tn_cmd, tn_dma, tn_irq, tn_prp and tn_sqf changed in this release (mailbox tag ownership, reset FIFO fields, the MSI-X mask check), so their earlier runs no longer count. tn_hif (unchanged RTL) was laid out again on this release's constraints: CTS and hold repair took it to +5.0 ps, and its detailed routing had not finished when the session's time ran out. A tn_cq run was stopped in detailed routing because it and the tn_hif route together needed more memory than the machine has. The best earlier figures, after global routing on the constraints before the last port-delay change, were positive at the slow corner for tn_cq, tn_dma, tn_irq, tn_prp and tn_sqf (best, tn_dma: +194.5 and +22.3 ps), and tn_cmd stopped in global routing. Synthesis and layout (Layout) gives each unit's figures. |
+| `make pnr` has not passed for tn_cmd, tn_cq, tn_dma, tn_irq, tn_prp and tn_sqf on this release's RTL and constraints. | The RTL of tn_cmd, tn_dma, tn_irq, tn_prp and tn_sqf changed in this release (mailbox tag ownership, reset FIFO fields, the MSI-X mask check), so their earlier runs no longer count. A tn_cq run was stopped in detailed routing because it and the tn_hif route together needed more memory than the machine has. The best earlier figures, after global routing on the constraints before the last port-delay change, were positive at the slow corner for tn_cq, tn_dma, tn_irq, tn_prp and tn_sqf (best, tn_dma: +194.5 and +22.3 ps), and tn_cmd stopped in global routing. Synthesis and layout (Layout) gives each unit's figures. |
 | The gate-level top-level test (`make gl_test`) starts every flop without reset and every RAM macro at 0 (or 1), not unknown. | With those flops unknown, the synthesized cone of the DMA read planner's offset turns unknown at its first load although the RTL selects a known value. With the macros unknown, the load of the admin CQ reads an unwritten table entry, and the synthesized cone of the new phase bit, which the RTL sets to 1 whatever was read, turns unknown and reaches the CQE. The test passes from 0 and from 1 alike (Synthesis and layout, Gate-level top-level test). The reset from unknown state is checked by `gl_reset_check`. |
 | In tn_sqf, tn_irq_coal and tn_cmd_mbox, control state is still computed from storage without a reset, behind a select. | `gl_reset_check` finds every control output and every flop with reset known after reset on this release's netlist, but another synthesis may merge a select into the logic behind it. The tn_sqf case (`avail_q`) has the adder shape that failed in tn_dma_c2h, and its fix needs about 320 reset flops. Synthesis and layout (Control state from unwritten storage) lists each case. |
 | A queued MSI-X message dropped because its vector was masked, followed by a CQE on the same vector after the unmask, can give one extra message for that vector. | The drop sets the PBA bit and the release after the unmask sends one message as well as the new CQE's. A message is never lost, and the host finds the CQ entries either way. |

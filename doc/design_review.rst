@@ -329,7 +329,8 @@ fault.
      - The control fields of the tn_dma_c2h burst and ready FIFOs, the
        burst length and last flag, and the host read length of
        tn_dma_h2c, tn_prp_list and tn_sqf sit in flops with a reset
-       (``RESET_MASK`` of ``tn_fifo``). The other cases of the pattern are
+       (``RESET_MASK`` of ``tn_fifo``), and the stage-one vector of tn_irq
+       is loaded only with a message. The other cases of the pattern are
        listed in Synthesis and layout (Control state from unwritten
        storage). ``gl_reset_check`` now also fails on any flop with reset
        or clock gate enable still unknown.

@@ -48,21 +48,32 @@ sta:
 # The whole block is several times the 40,000 cells that the flow routes in
 # about an hour, so each unit is laid out alone from the same configuration
 # and SDC. Paths between units are timed by synth.
-UNITS ?= regs ctl pwr qtab arb sqf cmd prp dma hif cq irq
+UNITS ?= regs ctl pwr qtab arb sqf $(CMD_PARTS) prp dma hif cq irq
 
 # tn_qtab keeps 58,000 cells at full size, most of them per-queue state, and
 # tn_cmd 71,000, most of them in the per-tag and per-queue state around its
 # context RAM. Both are laid out at the reduced sizes of the package (4
-# queues, 16 tags), tn_qtab at 17,000 cells and tn_cmd at 53,000.
+# queues, 16 tags), tn_qtab at 17,000 cells and tn_cmd at 60,000.
 SMALL_UNITS ?= qtab cmd
 
+# Even so, tn_cmd needs more memory and time than one layout may take beside
+# another, so pnr lays it out in parts from the same configuration and SDC.
+# Every instance in CMD_CUT is laid out alone (cmd_mbox is tn_cmd_mbox), and
+# cmd_core is tn_cmd without them. pnr-cmd still lays out the whole unit.
+CMD_CUT ?= dec mbox prep
+CMD_PARTS = $(addprefix cmd_,$(CMD_CUT)) cmd_core
+
+unit_of = $(firstword $(subst _, ,$(1)))
+layout_args = $(if $(findstring _,$(1)),TN_PART=$(1) TN_CUT="$(addprefix u_,$(CMD_CUT))",TN_UNIT=$(1)) \
+  $(if $(filter $(call unit_of,$(1)),$(SMALL_UNITS)),TN_SMALL=1)
+
 pnr: $(addprefix pnr-,$(UNITS))
-	cat $(BUILD)/pnr-*.txt
+	cat $(addprefix $(BUILD)/pnr-,$(addsuffix .txt,$(UNITS)))
 
 pnr-%:
 	mkdir -p $(BUILD)
-	$(ORFS) TN_UNIT=$* $(if $(filter $*,$(SMALL_UNITS)),TN_SMALL=1) finish
-	$(ORFS) TN_UNIT=$* $(if $(filter $*,$(SMALL_UNITS)),TN_SMALL=1) run RUN_SCRIPT=$(SYN_DIR)/pnr_corners.tcl RUN_LOG_NAME_STEM=7_corners > /dev/null
+	$(ORFS) $(call layout_args,$*) finish
+	$(ORFS) $(call layout_args,$*) run RUN_SCRIPT=$(SYN_DIR)/pnr_corners.tcl RUN_LOG_NAME_STEM=7_corners > /dev/null
 	set -o pipefail; $(SYN_DIR)/pnr_summary.sh $* $(BUILD)/logs/asap7/tn_$*/base | tee $(BUILD)/pnr-$*.txt
 
 # Gate-level simulations of the synthesized netlist, in Icarus

@@ -15,12 +15,28 @@ expand_f = $(foreach word,$(call f_words,$(1)),$(if $(filter -F:%,$(word)),$(cal
 # the reduced sizes of the package, for units too large to lay out at full size.
 TN_UNIT ?=
 TN_SMALL ?=
+
+# TN_PART names one part of a unit that is laid out in parts. cmd_mbox is
+# the submodule tn_cmd_mbox alone, and cmd_core is tn_cmd without the
+# instances listed in TN_CUT.
+TN_PART ?=
+TN_CUT ?=
+ifneq ($(TN_PART),)
+  TN_UNIT := $(firstword $(subst _, ,$(TN_PART)))
+  PART_TOP = $(if $(filter %_core,$(TN_PART)),tn_$(TN_UNIT),tn_$(TN_PART))
+  export DESIGN_NICKNAME = tn_$(TN_PART)
+endif
+ifneq ($(filter %_core,$(TN_PART)),)
+  export TN_CUT
+  export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/cut_instances.tcl
+endif
+
 ifneq ($(TN_UNIT),)
   UNIT_FILES = $(call expand_f,$(RTL_DIR)/lib/lib.f) $(call expand_f,$(RTL_DIR)/$(TN_UNIT)/$(TN_UNIT).f)
 endif
 
 export PLATFORM = asap7
-export DESIGN_NAME = $(if $(TN_UNIT),tn_$(TN_UNIT),tn_top)
+export DESIGN_NAME = $(or $(PART_TOP),$(if $(TN_UNIT),tn_$(TN_UNIT),tn_top))
 export VERILOG_FILES = $(if $(TN_UNIT),$(UNIT_FILES),$(call expand_f,$(TN_TOP_F)))
 export VERILOG_INCLUDE_DIRS = $(RTL_DIR)/include
 export VERILOG_DEFINES = -D TN_ASAP7 $(if $(TN_SMALL),-D TN_SMALL)
@@ -46,6 +62,11 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
+# The namespace table enters tn_cmd_dec on 2,112 pins, which need a larger
+# die edge than 40% utilization gives its 8,800 cells.
+ifeq ($(TN_PART),cmd_dec)
+  export CORE_UTILIZATION ?= 14
+endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2

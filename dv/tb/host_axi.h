@@ -86,6 +86,22 @@ class HostAxi {
     for (auto& q : rq_) n += q.second.size();
     return n;
   }
+  // Reads, and beats still to come, of the reads whose address matches
+  template <typename F>
+  size_t reads_outstanding(F match) const {
+    size_t n = 0;
+    for (auto& q : rq_)
+      for (auto& r : q.second) n += match(r.addr);
+    return n;
+  }
+  template <typename F>
+  size_t beats_outstanding(F match) const {
+    size_t n = 0;
+    for (auto& q : rq_)
+      for (auto& r : q.second)
+        if (match(r.addr)) n += r.len + 1 - r.beat;
+    return n;
+  }
   size_t writes_outstanding() const { return awq_.size() + bq_.size(); }
   bool idle() const { return reads_outstanding() == 0 && writes_outstanding() == 0 && !r_valid_; }
 

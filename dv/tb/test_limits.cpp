@@ -305,4 +305,112 @@ TB_TEST(limits_host_reads) {
   co_await env.drain();
 }
 
+// Weighted round robin over all 128 SQs, each kept full. The host refills
+// every SQ as its entries complete.
+struct WrrSetup {
+  unsigned burst_log2, high_weight, medium_weight, low_weight;
+  unsigned backend_latency;
+};
+
+static Task<> wrr_full(Env& env, WrrSetup setup) {
+  co_await env.fw_init();
+  co_await env.apb.write(F_ARB, setup.burst_log2 | (setup.low_weight - 1) << 8 | (setup.medium_weight - 1) << 16 |
+                                    (setup.high_weight - 1) << 24);
+  if (!co_await env.enable(32, 1)) co_return;
+  // Classes high, medium and low in turn, so each spans own and shared CQs
+  auto priority = [](unsigned q) { return 1 + (q - 1) % 3; };
+  if (!co_await all_queues(env, 64, 256, 32, priority)) co_return;
+  if (setup.backend_latency) {
+    env.be.lat_min = setup.backend_latency;
+    env.be.lat_max = setup.backend_latency + setup.backend_latency / 4;
+  }
+
+  auto entries = std::make_shared<std::vector<unsigned>>();
+  auto turns = std::make_shared<std::vector<unsigned>>();
+  auto read_to = std::make_shared<std::vector<unsigned>>(NUM_QUEUES);
+  env.on_sqe_read = [entries, turns, read_to](unsigned q, unsigned n, uint64_t) {
+    if (!q) return;
+    entries->insert(entries->end(), n, q);
+    turns->push_back(q);
+    (*read_to)[q] += n;
+  };
+  uint64_t lba = 0;
+  auto top_up = [&env, &lba] {
+    for (unsigned q = 1; q <= IO_QUEUES; q++) {
+      if (env.sq_full(q)) continue;
+      env.sq[q].hold_doorbell = true;
+      while (!env.sq_full(q)) {
+        env.submit(q, env.make_rw(false, 1, lba, 0));
+        lba += 8;
+      }
+      env.sq[q].hold_doorbell = false;
+      env.ring_sq(q);
+    }
+  };
+
+  // Warm up for a share of the tags, then a window of 1,500 entries in
+  // which every SQ must keep rung entries that are not yet read
+  uint64_t t0 = env.now;
+  while (env.now - t0 < 20000) {
+    top_up();
+    co_await cycles(1);
+  }
+  size_t from = entries->size(), turns_from = turns->size();
+  uint64_t window_start = env.now;
+  size_t most = 0;
+  unsigned idle = 0;
+  while (entries->size() < from + 1500 && !log().failed) {
+    top_up();
+    co_await cycles(1);
+    most = std::max(most, io_in_flight(env));
+    for (unsigned q = 1; q <= IO_QUEUES; q++) idle += (*read_to)[q] % env.sq[q].size == env.sq[q].rung_tail;
+  }
+  TB_CHECK(idle == 0, "test bug: SQs without rung entries left to read in %u SQ cycles of the window", idle);
+
+  double share[3]{}, total = entries->size() - from;
+  std::vector<unsigned> per_sq(NUM_QUEUES);
+  for (size_t i = from; i < entries->size(); i++) share[priority((*entries)[i]) - 1]++;
+  for (size_t i = turns_from; i < turns->size(); i++) per_sq[(*turns)[i]]++;
+  const double weight[3] = {(double)setup.high_weight, (double)setup.medium_weight, (double)setup.low_weight};
+  const double sum = weight[0] + weight[1] + weight[2];
+  std::printf("FIGURE wrr_full burst %u, up to %zu I/O commands in flight, shares high=%.3f medium=%.3f low=%.3f "
+              "over %.0f entries from cycle %llu to %llu (weights give %.3f %.3f %.3f)\n",
+              1u << setup.burst_log2, most, share[0] / total, share[1] / total, share[2] / total, total,
+              (unsigned long long)window_start, (unsigned long long)env.now, weight[0] / sum, weight[1] / sum,
+              weight[2] / sum);
+  for (int k = 0; k < 3; k++) {
+    double got = share[k] / total, want = weight[k] / sum;
+    TB_CHECK(got > want * 0.8 && got < want * 1.2, "class %d share %.3f with every SQ full, weights give %.3f", k + 1,
+             got, want);
+
+    // Round robin within the class, counted in SQE reads
+    unsigned members = 0, reads = 0, lo = UINT32_MAX, hi = 0, fewest = 0, short_sqs = 0;
+    for (unsigned q = 1; q <= IO_QUEUES; q++) {
+      if (priority(q) != (unsigned)k + 1) continue;
+      members++;
+      reads += per_sq[q];
+      if (per_sq[q] < lo) fewest = q;
+      lo = std::min(lo, per_sq[q]);
+      hi = std::max(hi, per_sq[q]);
+    }
+    double mean = (double)reads / members;
+    for (unsigned q = 1; q <= IO_QUEUES; q++) short_sqs += priority(q) == (unsigned)k + 1 && per_sq[q] + 1 < mean * 0.5;
+    std::printf("FIGURE wrr_full class %d SQE reads per SQ min=%u max=%u mean=%.1f\n", k + 1, lo, hi, mean);
+    TB_CHECK(lo + 1 >= mean * 0.5 && hi <= mean * 1.5 + 1,
+             "class %d SQE reads per SQ from %u (SQ %u) to %u, mean %.1f, %u of %u SQs below half", k + 1, lo, fewest,
+             hi, mean, short_sqs, members);
+  }
+  co_await env.drain();
+}
+
+// Weights that are multiples of the burst of 8, with the tags full
+TB_TEST(limits_wrr_full) { co_await wrr_full(env, {3, 32, 16, 8, 0}); }
+
+// The weights of wrr_weights under a burst of 8 that exceeds two of them
+TB_TEST(limits_wrr_low_weight) { co_await wrr_full(env, {3, 8, 4, 2, 0}); }
+
+// Bursts of 2 with a back end so slow that the tags are full, so freed
+// tags rather than SQE reads pace the fetch
+TB_TEST(limits_wrr_slow_backend) { co_await wrr_full(env, {1, 8, 4, 2, 30000}); }
+
 }  // namespace tb

@@ -170,6 +170,8 @@ class Env {
   // With coalescing on, whether a message covers every CQE of its vector
   // before it, or else only one
   std::function<bool(unsigned v)> msix_covers_all;
+  // Every CQE and message judged by the reference model's coalescing rules
+  bool coal_checks = false;
 
   // Firmware view
   uint64_t evt_count[EV_COUNT]{};
@@ -236,7 +238,14 @@ class Env {
     bar.on_write_b = [this](const RegOp& op) {
       if (op.addr >= 0x2000 && op.addr < 0x2000 + 16 * NUM_QUEUES && (op.addr & 15) == 12 && (op.data & 1))
         ref.msix.write((op.addr - 0x2000) / 16, 3, op.data, now);
+      // A controller reset begins when CC.EN first reads 0
+      if (op.addr == R_CC) {
+        if (cc_en_ && !(op.data & 1)) ref.coal.reset_begin(now);
+        cc_en_ = op.data & 1;
+      }
     };
+    ref.coal.port_wait = [this](uint64_t from, uint64_t to) { return port_busy(from, to); };
+    ref.msix.on_block = [this](unsigned v, bool blocked, uint64_t at) { ref.coal.blocked(v, blocked, at); };
     be.on_desc = [this](const BeDesc& d) { on_be_desc(d); };
     be.on_rsp = [this](const BeDesc& d, unsigned s) {
       rsp_cycle_[d.tag] = now;
@@ -307,6 +316,10 @@ class Env {
 
   void cycle() {
     top->eval();
+    if (coal_checks) busy_sum_.push_back(busy_sum_.back() + (top->m_host_awvalid_o || top->m_host_wvalid_o));
+    // An FLR begins in the cycle after flr_req_i rises
+    if (top->flr_req_i && !flr_seen_ && !in_reset) ref.coal.reset_begin(now + 1);
+    flr_seen_ = top->flr_req_i;
     bool msix_off = top->msix_fmask_i || !top->msix_en_i;
     if (msix_off != msix_off_changes_.rbegin()->second) msix_off_changes_[now] = msix_off;
     if (top->m_host_awready_i != awready_changes_.rbegin()->second) awready_changes_[now] = top->m_host_awready_i;
@@ -360,6 +373,10 @@ class Env {
         fail("design assertion failed");
       }
     }
+    if (coal_checks && !(now & 15) && !host.aw_waiting()) {
+      std::string late = ref.coal.check(now);
+      if (!late.empty()) fail("MSI-X coalescing: %s", late.c_str());
+    }
     if (each_cycle) each_cycle();
     sched().run();
     check_watchdog();
@@ -378,6 +395,8 @@ class Env {
     qc.reset();
     drive_idle();
     for (unsigned i = 0; i < cycles_low; i++) cycle();
+    ref.coal.pin_reset(now);
+    cc_en_ = false;
     forget_controller_state(true);
     ref.mb.pin_reset();
     top->rst_ni = 1;
@@ -404,6 +423,7 @@ class Env {
       for (auto& m : msix_masked) m = true;
       ref.msix.reset(now);
     }
+    coal_restart();
     fw_epoch++;
     held_tags.clear();
     tag_cmd_.clear();
@@ -725,6 +745,7 @@ class Env {
   // Bring up: firmware settings, admin queues, CC.EN and CSTS.RDY
   Task<bool> enable(unsigned asize = 32, unsigned ams = 0, unsigned iosqes = 6, unsigned iocqes = 4) {
     quiet_from = UINT64_MAX;
+    coal_restart();
     ref.mb.clear();
     ref.iosqes = iosqes;
     ref.iocqes = iocqes;
@@ -1144,6 +1165,9 @@ class Env {
   // ------------------------------------------------------------------
   // Every mailbox access answered on APB, against the tag ownership rule
   void on_apb_done(const RegOp& op) {
+    if (op.write && !op.err &&
+        (op.addr == F_COAL || op.addr == F_COAL_TICK || (op.addr >= F_VEC_CD && op.addr < F_VEC_CD + 20)))
+      ref.coal.setting(op.addr, op.data, op.finished);
     RefMailbox& m = ref.mb;
     MbRequest request = op.addr == F_XFER_CTRL ? MB_REQ_XFER : op.addr == F_CPL_CTRL ? MB_REQ_CPL : MB_REQ_HOLD;
     if (op.write && (op.addr == F_XFER_CTRL || op.addr == F_CPL_CTRL || op.addr == F_MB_HOLD)) {
@@ -1432,6 +1456,10 @@ class Env {
       uint32_t data = host.mem.rd32(a0);
       auto ready = [this](uint64_t from, uint64_t to) { return awready_through(from, to); };
       std::string wrong = ref.msix.message(v, w.aw_cycle, a0, data, ready);
+      if (coal_checks) {
+        std::string off = ref.coal.message(v, w.aw_cycle);
+        TB_CHECK(off.empty(), "MSI-X coalescing: %s", off.c_str());
+      }
       if (msix_ref_checks) TB_CHECK(wrong.empty(), "MSI-X %s", wrong.c_str());
       if (on_msix_write) on_msix_write(v, w, a0, data);
       if (!msix_ref_checks)
@@ -1443,8 +1471,11 @@ class Env {
         return;
       }
       TB_CHECK(!msix_masked[v] || w.aw_cycle < msix_mask_at[v] + mask_grace, "MSI-X message for masked vector %u", v);
-      TB_CHECK(msix_pending_cqe[v] > 0 || msix_held[v] || (msix_spare && msix_spare(v)),
-               "MSI-X message for vector %u with no CQE before it", v);
+      // The coalescing model judges this itself, and knows that a CQE just
+      // ahead of a timer's message may have opened the next timer
+      if (!coal_checks || ref.coal.vec[v].loose)
+        TB_CHECK(msix_pending_cqe[v] > 0 || msix_held[v] || (msix_spare && msix_spare(v)),
+                 "MSI-X message for vector %u with no CQE before it", v);
       if (coalescing && msix_covers_all && !msix_covers_all(v) && msix_pending_cqe[v]) {
         msix_pending_cqe[v]--;
       } else if (coalescing) {
@@ -1463,7 +1494,8 @@ class Env {
     if (q >= 0) {
       TB_CHECK(!quiet, "CQE written after the reset started");
       TB_CHECK(bytes.size() % 16 == 0 && (a0 & 15) == 0, "CQ %d write of %zu bytes at %" PRIx64, q, bytes.size(), a0);
-      for (size_t e = 0; e + 16 <= bytes.size(); e += 16) on_cqe(q, bytes[e].first, w.aw_cycle);
+      uint64_t lo = coal_checks ? handed_over(w) : w.aw_cycle;
+      for (size_t e = 0; e + 16 <= bytes.size(); e += 16) on_cqe(q, bytes[e].first, w.aw_cycle, lo);
       return;
     }
     TB_CHECK(q == -1, "host write %" PRIx64 " in the CQ region outside every CQ", a0);
@@ -1513,7 +1545,52 @@ class Env {
     return true;
   }
 
-  void on_cqe(unsigned q, uint64_t a, uint64_t aw_cycle) {
+  // Host write port busy (AWVALID or WVALID high) in cycles from to to - 1
+  uint64_t port_busy(uint64_t from, uint64_t to) const {
+    uint64_t end = busy_base_ + busy_sum_.size() - 1;
+    from = std::clamp(from, busy_base_, end);
+    to = std::clamp(to, from, end);
+    return busy_sum_[to - busy_base_] - busy_sum_[from - busy_base_];
+  }
+
+  // Earliest cycle a CQE can have been handed to the host write queue. That
+  // queue holds four writes that have not had their AW handshake, so it
+  // took the CQE no earlier than the AW of the fourth write before it, and
+  // no earlier than the start of the busy run of the port that led up to
+  // its AWVALID (gaps of up to three cycles allowed). We allow four more
+  // cycles for the path into the queue.
+  uint64_t handed_over(const HostWrite& w) const {
+    size_t n = aw_log.size();
+    uint64_t floor = n >= 5 ? aw_log[n - 5] : 0;
+    uint64_t start = w.presented;
+    for (uint64_t c = w.presented; c > floor && c > busy_base_;) {
+      c--;
+      if (port_busy(c, c + 1))
+        start = c;
+      else if (start - c > 3)
+        break;
+    }
+    start = std::max(start, floor);
+    return start > 4 ? start - 4 : 0;
+  }
+
+  // Coalescing model after a reset or enable: nothing open, and masked
+  // vectors left until they can signal again
+  void coal_restart() {
+    ref.coal.clear();
+    for (unsigned v = 0; v < NUM_QUEUES; v++)
+      if (!ref.msix.deliverable(v)) ref.coal.blocked(v, true, now);
+  }
+
+  // Turns the coalescing checks on from this cycle
+  void coal_start() {
+    coal_checks = true;
+    busy_base_ = now;
+    busy_sum_.assign(1, 0);
+    coal_restart();
+  }
+
+  void on_cqe(unsigned q, uint64_t a, uint64_t aw_cycle, uint64_t handed) {
     HostCq& h = cq[q];
     unsigned idx = (a - h.base) / 16;
     uint32_t dw0 = host.mem.rd32(a), dw2 = host.mem.rd32(a + 8), dw3 = host.mem.rd32(a + 12);
@@ -1528,6 +1605,10 @@ class Env {
     // Messages held back by a mask collapse into one pending bit
     if (h.ien) {
       ref.msix.cqe(h.vector);
+      if (coal_checks) {
+        std::string off = ref.coal.cqe(h.vector, handed, aw_cycle);
+        TB_CHECK(off.empty(), "MSI-X coalescing: %s", off.c_str());
+      }
       if (coalescing)
         msix_pending_cqe[h.vector]++;
       else if (msix_masked[h.vector] || !top->msix_en_i || top->msix_fmask_i)
@@ -1638,12 +1719,36 @@ class Env {
              host.writes_outstanding());
     TB_CHECK(be.idle(), "back end has %zu descriptors unanswered", be.outstanding());
     TB_CHECK(buf.idle(), "buffer transactions left open");
+    co_await coal_settle();
     if (strict_msix) {
       co_await cycles(200);
       for (unsigned v = 0; v < NUM_QUEUES; v++)
         TB_CHECK(msix_pending_cqe[v] == 0 && (!msix_held[v] || msix_masked[v]),
                  "vector %u has a CQE with no MSI-X after it", v);
     }
+  }
+
+  // Every vector's last message sent, or found overdue
+  Task<> coal_settle(uint64_t limit = 600000) {
+    if (!coal_checks) co_return;
+    uint64_t t0 = now;
+    co_await until([this, t0, limit] { return ref.coal.idle() || now - t0 > limit; });
+    for (unsigned v = 0; v < NUM_QUEUES; v++)
+      for (const auto& s : ref.coal.vec[v].states)
+        if (!s.quiet()) {
+          fail("MSI-X coalescing: vector %u still owes a message after %llu cycles", v, (unsigned long long)limit);
+          break;
+        }
+    const CoalRef& c = ref.coal;
+    auto margin = [](int64_t m) { return (long long)(m == INT64_MAX ? -1 : m); };
+    std::printf("FIGURE coalescing model: %llu CQEs, %llu messages (%llu timer, %llu unjudged under a mask, %llu "
+                "after a reset), most states %llu, late by the stamp limit %llu\n",
+                (unsigned long long)c.cqes, (unsigned long long)c.messages, (unsigned long long)c.timer_messages,
+                (unsigned long long)c.loose_messages, (unsigned long long)c.optional_messages,
+                (unsigned long long)c.most_states, (unsigned long long)c.stamp_grants);
+    std::printf("FIGURE coalescing margins in cycles: at once %lld early and %lld late, timer %lld early and %lld "
+                "late\n",
+                margin(c.least_early[0]), margin(c.least_late[0]), margin(c.least_early[1]), margin(c.least_late[1]));
   }
 
   // Host data bytes written for a command so far
@@ -1667,6 +1772,9 @@ class Env {
   uint64_t last_progress_ = 0, last_progress_cycle_ = 0;
   int design_errors_ = 0;
   uint64_t reset_end_ = 0;
+  bool cc_en_ = false, flr_seen_ = false;
+  uint64_t busy_base_ = 0;
+  std::vector<uint64_t> busy_sum_{0};
   std::set<std::string> reset_outputs_seen_;
   bool stale_reported_ = false;
   std::set<uint64_t> used_pages_;

@@ -87,6 +87,7 @@ class HostAxi {
     return n;
   }
   size_t writes_outstanding() const { return awq_.size() + bq_.size(); }
+  size_t aw_waiting() const { return awq_.size(); }  // AW taken, W not yet complete
   bool idle() const { return reads_outstanding() == 0 && writes_outstanding() == 0 && !r_valid_; }
 
   void stop_reads_from(uint64_t cycle) {

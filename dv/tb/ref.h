@@ -1,11 +1,14 @@
 // Transaction-level reference model of the controller
 #pragma once
 
+#include <algorithm>
 #include <deque>
 #include <functional>
 #include <map>
 #include <set>
 #include <string>
+#include <tuple>
+#include <vector>
 
 #include "peers.h"
 
@@ -124,6 +127,7 @@ class MsixRef {
   Vector vec[NUM_QUEUES];
   bool fmask = false, enabled = true;
   bool pins_off = false;
+  std::function<void(unsigned v, bool blocked, uint64_t s)> on_block;
   uint64_t pins_at = 0;     // cycle S of the last function mask or disable
   unsigned late_total = 0;  // messages of any vector from then on
   unsigned late_most = 0, late_total_most = 0;
@@ -244,6 +248,7 @@ class MsixRef {
     bool on = deliverable(v);
     if (x.blocked == !on) return;
     x.blocked = !on;
+    if (on_block) on_block(v, x.blocked, s);
     if (x.blocked) {
       x.blocked_at = s;
       x.at_block = table[v];
@@ -259,6 +264,382 @@ class MsixRef {
       x.release = true;
       x.at_release = table[v];
     }
+  }
+};
+
+// Interrupt coalescing as the interface specification gives it (Firmware
+// registers, Per-vector interrupt settings, and COAL writes under Requests
+// that meet). A coalesced message comes between (TIME - 1) * COAL_TICK + 1
+// and TIME * COAL_TICK + 130 cycles after the first CQE it covers, and a
+// TIME written 0 closes an open timer within 260 cycles of the write, both
+// plus any wait for the host write port. We take a vector that fires at
+// once to be held to the same 130 cycles after its CQE.
+constexpr uint64_t COAL_LATE = 130;
+constexpr uint64_t COAL_CLOSE_LATE = 260;
+// Known issue: a timer can fire up to 512 ticks late with a very small
+// COAL_TICK and a stalled host, because the stamps are 9 bits. We grant it
+// once the port has been busy for half the stamp range.
+constexpr uint64_t COAL_STAMP_TICKS = 512;
+// A CQE reaches tn_irq a few cycles either side of what the port shows,
+// and a register write takes effect a few cycles either side of PREADY
+constexpr uint64_t COAL_SKEW = 16;
+
+struct CoalSetting {
+  uint64_t at = 0;  // cycle of the APB write's PREADY
+  unsigned thr = 0, time = 0, tick = 48000;
+  uint32_t cd[5]{};
+  bool disabled(unsigned v) const { return (cd[v / 32] >> (v % 32)) & 1; }
+  bool at_once(unsigned v, unsigned count) const { return v == 0 || disabled(v) || time == 0 || count > thr; }
+  uint64_t tick_cycles() const { return tick ? tick : 65536; }
+};
+
+// Per vector, the model follows every state tn_irq may be in, given what
+// the host port shows: a CQE may reach tn_irq just before or just after a
+// timer ends or a setting changes, and both are allowed there. A state is
+// dropped when a message does not fit it or its message is overdue, and a
+// vector with no state left is an error.
+class CoalRef {
+ public:
+  enum Kind : uint8_t { AT_ONCE, TIMER };
+  // A message owed by a fire, kept until its AW handshake
+  struct Owed {
+    Kind kind;
+    uint64_t first_lo, first_hi;  // first CQE covered (the firing CQE for AT_ONCE)
+    auto operator<=>(const Owed&) const = default;
+  };
+  struct State {
+    unsigned count = 0;  // CQEs aggregated under an open timer
+    uint64_t first_lo = 0, first_hi = 0;
+    std::vector<Owed> owed;
+    unsigned optional = 0;  // messages that a reset lets through but does not owe
+    bool operator==(const State&) const = default;
+    bool quiet() const { return !count && owed.empty(); }
+  };
+  struct Vec {
+    std::vector<State> states{State{}};
+    // Not judged while masked, and after the mask until nothing can be owed
+    bool loose = false;
+    uint64_t unblocked_at = UINT64_MAX, last_cqe = 0;
+  };
+  struct Window {
+    uint64_t lo, base, from;
+    bool timer;
+  };
+
+  Vec vec[NUM_QUEUES];
+  std::vector<CoalSetting> hist{CoalSetting{}};
+  bool resetting = false;
+  // Busy cycles of the host write port in [from, to)
+  std::function<uint64_t(uint64_t from, uint64_t to)> port_wait;
+  static constexpr size_t MOST_STATES = 4096;
+
+  // Figures
+  uint64_t cqes = 0, messages = 0, loose_messages = 0, optional_messages = 0, timer_messages = 0;
+  uint64_t stamp_grants = 0, most_states = 1;
+  // Margins to the window edges, at once [0] and timer [1]
+  int64_t least_early[2] = {INT64_MAX, INT64_MAX}, least_late[2] = {INT64_MAX, INT64_MAX};
+
+  void pin_reset(uint64_t now) {
+    hist.assign(1, CoalSetting{});
+    hist[0].at = now;
+    clear();
+  }
+  // Counts, timers and queued messages go with a controller clear
+  void clear() {
+    for (auto& x : vec) x = Vec{};
+    resetting = false;
+  }
+  void setting(uint32_t addr, uint32_t data, uint64_t at) {
+    CoalSetting c = hist.back();
+    c.at = at;
+    if (addr == 0x020) {
+      c.thr = data & 0xff;
+      c.time = (data >> 8) & 0xff;
+    } else if (addr == 0x024) {
+      c.tick = data & 0xffff;
+    } else {
+      c.cd[(addr - 0x200) / 4] = data;
+    }
+    hist.push_back(c);
+  }
+  void blocked(unsigned v, bool b, uint64_t at) {
+    Vec& x = vec[v];
+    if (b) {
+      x.loose = true;
+      x.unblocked_at = UINT64_MAX;
+      x.states.assign(1, State{});
+    } else {
+      x.unblocked_at = at;
+    }
+  }
+
+  // No CQE or message is built once a reset has begun. A message already
+  // fired may still be handed over, so it becomes optional, and so does one
+  // of a timer that may have run out before the reset.
+  void reset_begin(uint64_t r) {
+    for (unsigned v = 0; v < NUM_QUEUES; v++)
+      for (State& s : vec[v].states) {
+        unsigned maybe = s.owed.size() + (s.count && timer_end(s.first_lo, true).at <= r + COAL_SKEW);
+        s = State{0, 0, 0, {}, s.optional + maybe};
+      }
+    resetting = true;
+  }
+
+  std::string cqe(unsigned v, uint64_t lo, uint64_t aw) {
+    Vec& x = vec[v];
+    cqes++;
+    x.last_cqe = aw;
+    if (x.loose) return "";
+    std::vector<size_t> cfgs = settings_between(lo > COAL_SKEW ? lo - COAL_SKEW : 0, aw + COAL_SKEW);
+    std::vector<State> next;
+    for (const State& s : x.states) {
+      if (resetting) {
+        State t = s;
+        t.optional++;
+        next.push_back(t);
+        continue;
+      }
+      if (!s.count) {
+        for (size_t i : cfgs) next.push_back(fresh(s, hist[i], v, lo, aw));
+        continue;
+      }
+      Window w = window({TIMER, s.first_lo, s.first_hi});
+      // The open timer takes the CQE
+      if (lo <= deadline(w, lo))
+        for (size_t i : cfgs) {
+          State t = s;
+          t.count++;
+          if (hist[i].at_once(v, t.count)) {
+            t.owed.push_back({AT_ONCE, lo, aw});
+            t.count = 0;
+          }
+          next.push_back(t);
+        }
+      // The timer ran out first, and the CQE opens the next aggregate
+      if (aw + COAL_SKEW >= w.lo) {
+        State t = s;
+        t.owed.push_back({TIMER, s.first_lo, s.first_hi});
+        t.count = 0;
+        for (size_t i : cfgs) next.push_back(fresh(t, hist[i], v, lo, aw));
+      }
+    }
+    if (next.empty()) {
+      x.states.assign(1, State{});
+      char why[200];
+      std::snprintf(why, sizeof why, "vector %u CQE @%llu fits no state of the model", v, (unsigned long long)aw);
+      return why;
+    }
+    return settle(v, next, "CQE", aw);
+  }
+
+  std::string message(unsigned v, uint64_t m) {
+    Vec& x = vec[v];
+    messages++;
+    if (x.loose) {
+      loose_messages++;
+      return "";
+    }
+    std::vector<State> next;
+    bool optional = false, timer = false;
+    for (const State& s : x.states) {
+      if (s.optional) {
+        State t = s;
+        t.optional--;
+        next.push_back(t);
+        optional = true;
+      }
+      if (!s.owed.empty()) {
+        Window w = window(s.owed.front());
+        if (fits(w, m)) {
+          State t = s;
+          t.owed.erase(t.owed.begin());
+          next.push_back(t);
+          timer |= w.timer;
+        }
+      } else if (s.count) {
+        Window w = window({TIMER, s.first_lo, s.first_hi});
+        if (fits(w, m)) {
+          State t = s;
+          t.count = 0;
+          next.push_back(t);
+          timer = true;
+        }
+      }
+    }
+    if (next.empty()) return why_message(v, m);
+    optional_messages += optional;
+    timer_messages += timer;
+    return settle(v, next, "message", m);
+  }
+
+  // Drops states whose message is overdue at cycle now, when every AW
+  // handshake up to now has been seen
+  std::string check(uint64_t now) {
+    std::string out;
+    for (unsigned v = 0; v < NUM_QUEUES; v++) {
+      Vec& x = vec[v];
+      if (x.loose) {
+        uint64_t from = std::max(x.unblocked_at, x.last_cqe);
+        Window quiet{from, timer_end(from, false).at + COAL_CLOSE_LATE, from, true};
+        if (x.unblocked_at != UINT64_MAX && now > deadline(quiet, now)) {
+          x.loose = false;
+          x.states.assign(1, State{});
+        }
+        continue;
+      }
+      std::vector<State> next;
+      for (const State& s : x.states)
+        if (!overdue(s, now)) next.push_back(s);
+      if (next.size() == x.states.size()) continue;
+      if (next.empty()) {
+        if (out.empty()) out = why_overdue(v, x.states.front(), now);
+        next.assign(1, State{});
+      }
+      x.states = next;
+    }
+    return out;
+  }
+
+  bool idle() const {
+    for (const Vec& x : vec) {
+      if (x.loose && x.unblocked_at != UINT64_MAX) return false;
+      if (x.loose) continue;
+      for (const State& s : x.states)
+        if (!s.quiet()) return false;
+    }
+    return true;
+  }
+
+  // Earliest (most ticks each setting allows) or latest (fewest) cycle a
+  // timer whose first CQE came at `first` runs out, under the settings as
+  // written since. by_write is set when a later write ends it.
+  struct End {
+    uint64_t at;
+    bool by_write;
+  };
+  End timer_end(uint64_t first, bool earliest) const {
+    size_t i = setting_at(first);
+    uint64_t s = first;
+    uint64_t ticks = 0;
+    for (;; i++) {
+      const CoalSetting& c = hist[i];
+      bool later = s != first;
+      uint64_t e = i + 1 < hist.size() ? hist[i + 1].at : UINT64_MAX;
+      uint64_t len = c.tick_cycles();
+      uint64_t skew = later ? COAL_SKEW : 0;
+      if (c.time == 0 || c.time <= ticks) return {earliest ? s - skew : s + skew, true};
+      uint64_t need = c.time - ticks;
+      uint64_t t = earliest ? s + (need - 1) * len + 1 : s + need * len;
+      if (t < e) return {earliest ? t - skew : t + skew, false};
+      uint64_t n = e - s;
+      // A tick under way when COAL_TICK changes may end at once
+      bool retick = hist[i + 1].tick != c.tick;
+      ticks += earliest ? (n + len - 1) / len + retick : n / len;
+      s = e;
+    }
+  }
+
+  Window window(const Owed& o) const {
+    if (o.kind == AT_ONCE) return {o.first_hi + 1, o.first_hi + COAL_LATE, o.first_lo, false};
+    End a = timer_end(o.first_lo, true), b = timer_end(o.first_hi, false);
+    uint64_t lo = std::max(a.at, o.first_lo + 1);
+    return {lo, b.at + (b.by_write ? COAL_CLOSE_LATE : COAL_LATE), lo > COAL_SKEW ? lo - COAL_SKEW : 0, true};
+  }
+
+  uint64_t deadline(const Window& w, uint64_t until) {
+    uint64_t wait = until > w.from && port_wait ? port_wait(w.from, until) : 0;
+    uint64_t d = w.base + wait;
+    uint64_t len = hist.back().tick_cycles();
+    if (w.timer && wait >= COAL_STAMP_TICKS / 2 * len) d += COAL_STAMP_TICKS * len;
+    return d;
+  }
+
+ private:
+  size_t setting_at(uint64_t c) const {
+    size_t i = hist.size() - 1;
+    while (i > 0 && hist[i].at > c) i--;
+    return i;
+  }
+  std::vector<size_t> settings_between(uint64_t from, uint64_t to) const {
+    std::vector<size_t> out{setting_at(from)};
+    for (size_t i = out[0] + 1; i < hist.size() && hist[i].at <= to; i++) out.push_back(i);
+    return out;
+  }
+
+  static State fresh(State t, const CoalSetting& c, unsigned v, uint64_t lo, uint64_t aw) {
+    if (c.at_once(v, 1)) {
+      t.owed.push_back({AT_ONCE, lo, aw});
+    } else {
+      t.count = 1;
+      t.first_lo = lo;
+      t.first_hi = aw;
+    }
+    return t;
+  }
+
+  bool fits(const Window& w, uint64_t m) {
+    uint64_t d = deadline(w, m);
+    if (m < w.lo || m > d) return false;
+    least_early[w.timer] = std::min(least_early[w.timer], (int64_t)(m - w.lo));
+    least_late[w.timer] = std::min(least_late[w.timer], (int64_t)(d - m));
+    uint64_t wait = m > w.from && port_wait ? port_wait(w.from, m) : 0;
+    if (m > w.base + wait) stamp_grants++;
+    return true;
+  }
+
+  bool overdue(const State& s, uint64_t now) {
+    for (const Owed& o : s.owed)
+      if (now > deadline(window(o), now)) return true;
+    return s.count && now > deadline(window({TIMER, s.first_lo, s.first_hi}), now);
+  }
+
+  std::string settle(unsigned v, std::vector<State>& next, const char* what, uint64_t at) {
+    std::sort(next.begin(), next.end(), [](const State& a, const State& b) {
+      return std::tie(a.count, a.first_lo, a.first_hi, a.optional, a.owed) <
+             std::tie(b.count, b.first_lo, b.first_hi, b.optional, b.owed);
+    });
+    next.erase(std::unique(next.begin(), next.end()), next.end());
+    most_states = std::max<uint64_t>(most_states, next.size());
+    if (next.size() > MOST_STATES) {
+      vec[v].states.assign(1, State{});
+      vec[v].loose = true;
+      vec[v].unblocked_at = at;
+      char why[200];
+      std::snprintf(why, sizeof why, "vector %u has more than %zu states after the %s @%llu", v, MOST_STATES, what,
+                    (unsigned long long)at);
+      return why;
+    }
+    vec[v].states = std::move(next);
+    return "";
+  }
+
+  std::string why_message(unsigned v, uint64_t m) {
+    const State& s = vec[v].states.front();
+    char why[300];
+    if (s.owed.empty() && !s.count) {
+      std::snprintf(why, sizeof why, "vector %u message @%llu with no CQE that owes one", v, (unsigned long long)m);
+    } else {
+      Window w = window(s.owed.empty() ? Owed{TIMER, s.first_lo, s.first_hi} : s.owed.front());
+      uint64_t first = s.owed.empty() ? s.first_hi : s.owed.front().first_hi;
+      uint64_t wait = m > w.from && port_wait ? port_wait(w.from, m) : 0;
+      std::snprintf(why, sizeof why,
+                    "vector %u message @%llu for CQEs from @%llu (%s), expected from @%llu to @%llu (port wait %llu)",
+                    v, (unsigned long long)m, (unsigned long long)first, w.timer ? "timer" : "at once",
+                    (unsigned long long)w.lo, (unsigned long long)deadline(w, m), (unsigned long long)wait);
+    }
+    vec[v].states.assign(1, State{});
+    return why;
+  }
+
+  std::string why_overdue(unsigned v, const State& s, uint64_t now) {
+    Window w = window(s.owed.empty() ? Owed{TIMER, s.first_lo, s.first_hi} : s.owed.front());
+    uint64_t first = s.owed.empty() ? s.first_hi : s.owed.front().first_hi;
+    char why[300];
+    std::snprintf(why, sizeof why,
+                  "vector %u has no message by @%llu for CQEs from @%llu (%s, %u aggregated), due by @%llu", v,
+                  (unsigned long long)now, (unsigned long long)first, w.timer ? "timer" : "at once", s.count,
+                  (unsigned long long)deadline(w, now));
+    return why;
   }
 };
 
@@ -421,6 +802,7 @@ class Ref {
   unsigned iosqes = 6, iocqes = 4;  // CC fields the queue size check uses
   RefMailbox mb;
   MsixRef msix;
+  CoalRef coal;
 
   explicit Ref(NsCfg* n) : ns(n) {}
 

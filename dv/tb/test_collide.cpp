@@ -429,7 +429,9 @@ static Task<> one_message(Env& env, MsgTimes msgs, const char* what, uint64_t fr
 TB_TEST(collide_coal_settings) {
   if (!co_await bringup(env, 1, 64)) co_return;
   fast_peers(env);
+  co_await cycles(300);
   env.coalescing = true;
+  env.coal_start();
   auto msgs = std::make_shared<std::vector<uint64_t>>();
   env.on_msix = [msgs](unsigned v, uint64_t aw) {
     if (v == 1) msgs->push_back(aw);

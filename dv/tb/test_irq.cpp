@@ -16,6 +16,7 @@ struct IrqLog {
 
 static void watch_irq(Env& env, std::shared_ptr<IrqLog> log) {
   env.coalescing = true;
+  env.coal_start();
   env.on_cqe_seen = [&env, log](unsigned q, const Cmd&, uint64_t aw) {
     if (env.cq[q].ien) log->cqe[env.cq[q].vector].push_back(aw);
   };
@@ -143,7 +144,9 @@ static Task<uint64_t> messages_in(Env& env, unsigned v, uint64_t span) {
 
 TB_TEST(msix_sideband_pending) {
   if (!co_await bringup(env, 1, 64)) co_return;
+  co_await cycles(300);
   env.coalescing = true;
+  env.coal_start();
   CoalCfg cfg;
   cfg.thr = 3;
   cfg.time = 4;
@@ -301,6 +304,7 @@ TB_TEST(coal_shared_vector) {
 TB_TEST(reset_coal_timer) {
   if (!co_await bringup(env, 1, 64)) co_return;
   env.fw_auto_ack_reset = false;
+  co_await cycles(300);
   auto log = std::make_shared<IrqLog>();
   watch_irq(env, log);
   CoalCfg cfg;
@@ -359,3 +363,4 @@ TB_TEST(reset_coal_timer) {
 }
 
 }  // namespace tb
+

@@ -51,6 +51,7 @@ class Mix {
 
   Mix(Env& e, Soak& s) : env(e), soak(s) {
     env.coalescing = true;
+    env.coal_start();
     env.strict_msix = false;
     env.mask_grace = 3000;
     auto soak_cycle = env.each_cycle;

@@ -1,4 +1,5 @@
 // Interrupt coalescing and MSI-X side-band masks
+#include "soak.h"
 #include "tests.h"
 
 namespace tb {
@@ -364,3 +365,107 @@ TB_TEST(reset_coal_timer) {
 
 }  // namespace tb
 
+namespace tb {
+
+// Random coalescing settings on queue pairs that share a few vectors, under
+// random host latency and AW back-pressure, with every CQE and message
+// judged by the reference model's coalescing rules
+TB_TEST(coal_exact_random) {
+  env.host.lat_min = urand(20, 300);
+  env.host.lat_max = env.host.lat_min + urand(0, 900);
+  env.host.wlat_min = urand(10, 60);
+  env.host.wlat_max = env.host.wlat_min + urand(0, 200);
+  env.host.bp = chance(0.5) ? 0.0 : 0.2;
+  co_await env.fw_init();
+  if (!co_await env.enable()) co_return;
+
+  // Five pairs on three vectors, one CQ at times without IEN
+  const unsigned pool[] = {1, 2, 31, 32, 77, 128};
+  std::vector<unsigned> vectors;
+  while (vectors.size() < 3) {
+    unsigned v = pool[urand(0, std::size(pool) - 1)];
+    if (std::find(vectors.begin(), vectors.end(), v) == vectors.end()) vectors.push_back(v);
+  }
+  for (unsigned v : vectors) co_await env.setup_msix(v);
+  const unsigned queues = 5;
+  for (unsigned q = 1; q <= queues; q++) {
+    unsigned v = vectors[urand(0, vectors.size() - 1)];
+    bool ien = q != queues || chance(0.5);
+    if (!co_await env.create_cq(q, 64, v, ien)) co_return;
+    if (!co_await env.create_sq(q, 64, q)) co_return;
+    note("CQ %u on vector %u%s", q, v, ien ? "" : " without IEN");
+  }
+  co_await cycles(300);
+  env.coalescing = true;
+  env.coal_start();
+  auto pool_lba = std::make_shared<LbaPool>(1ull << 22);
+
+  for (unsigned phase = 0; phase < 5 && !log().failed; phase++) {
+    // Settings of the phase
+    unsigned thr = Soak::pick({0, 1, 2, 3, 7}), time = Soak::pick({0, 1, 2, 3, 5});
+    if (chance(0.1)) thr = 255;
+    unsigned tick = Soak::pick({0, 1, 2}) == 0 ? urand(2, 12) : chance(0.5) ? urand(40, 300) : urand(500, 1500);
+    uint32_t cd[5]{};
+    for (unsigned v : vectors)
+      if (chance(0.25)) cd[v / 32] |= 1u << (v % 32);
+    for (unsigned k = 0; k < 5; k++) co_await env.apb.write(F_VEC_CD + 4 * k, cd[k]);
+    co_await env.apb.write(F_COAL_TICK, tick);
+    co_await env.apb.write(F_COAL, thr | time << 8);
+    note("phase %u: THR %u TIME %u COAL_TICK %u, VEC_CD %08x %08x %08x %08x %08x", phase, thr, time, tick, cd[0],
+         cd[1], cd[2], cd[3], cd[4]);
+    uint64_t span = (uint64_t)std::max(time, 1u) * tick;
+
+    // Bursts with gaps around the timer length
+    for (unsigned burst = 0; burst < 6 && !log().failed; burst++) {
+      std::vector<CmdP> cmds;
+      std::vector<uint64_t> lbas;
+      unsigned n = urand(1, 10);
+      for (unsigned i = 0; i < n; i++) {
+        unsigned q = urand(1, queues);
+        if (env.sq_full(q)) continue;
+        unsigned blocks = urand(1, 8);
+        uint64_t lba = pool_lba->take(blocks);
+        unsigned kind = urand(0, 9);
+        CmdP c = kind < 5 ? env.make_rw(false, 1, lba, blocks - 1)
+                 : kind < 9 ? env.make_rw(true, 1, lba, blocks - 1)
+                            : env.make_flush(1);
+        cmds.push_back(env.submit(q, c));
+        lbas.push_back(lba);
+        if (chance(0.3)) co_await cycles(urand(1, 200));
+      }
+
+      // A setting changed under open timers
+      if (chance(0.15)) {
+        unsigned pick = urand(0, 2);
+        if (pick == 0) {
+          time = Soak::pick({0, 1, 4});
+          co_await env.apb.write(F_COAL, thr | time << 8);
+        } else if (pick == 1) {
+          tick = std::max(2u, (unsigned)urand(tick / 2, tick * 2));
+          co_await env.apb.write(F_COAL_TICK, tick);
+        } else {
+          unsigned v = vectors[urand(0, vectors.size() - 1)];
+          cd[v / 32] ^= 1u << (v % 32);
+          co_await env.apb.write(F_VEC_CD + 4 * (v / 32), cd[v / 32]);
+        }
+        note("phase %u burst %u: THR %u TIME %u COAL_TICK %u written under open timers", phase, burst, thr, time,
+             tick);
+        span = (uint64_t)std::max(time, 1u) * tick;
+      }
+
+      // The host holds AWREADY low for a while
+      if (chance(0.15)) {
+        co_await cycles(urand(0, 300));
+        env.host.hold_aw = true;
+        co_await cycles(urand(200, 3000));
+        env.host.hold_aw = false;
+      }
+      for (auto& c : cmds) co_await env.wait_done(c);
+      for (uint64_t l : lbas) pool_lba->give(l);
+      co_await cycles(urand(0, std::min<uint64_t>(2 * span + 300, 12000)));
+    }
+  }
+  co_await env.drain();
+}
+
+}  // namespace tb

@@ -20,7 +20,9 @@ struct HostRead {
   uint64_t due;
   unsigned beat = 0;
   HResp resp = HResp::OK;
+  int fault_beat = -1;  // the only beat that carries resp, or every beat when negative
   uint64_t issued = 0;
+  uint64_t fault_at = 0;  // cycle the first faulty beat was taken
 };
 
 struct HostWrite {
@@ -62,12 +64,21 @@ class HostAxi {
   bool hold_ar = false;  // ARREADY held low
   bool hold_aw = false;  // AWREADY held low
   std::function<HResp(uint64_t addr)> inject;
+  // Beat of a failed read that carries the fault, -1 for all of them
+  std::function<int(const HostRead&)> inject_beat;
+  // Write response for a finished write burst: 0 OKAY, 2 SLVERR, 3 DECERR
+  std::function<uint8_t(const HostWrite&)> write_resp;
   std::function<bool(uint64_t addr)> hold_read;  // hold back matching responses
   std::function<void(const HostRead&)> on_ar;
   std::function<void(const HostRead&)> on_rdone;
   std::function<void(const HostWrite&)> on_write;
   unsigned bresp_err_next = 0;
   unsigned stray_r = 0, stray_b = 0;  // responses to send with nothing outstanding
+  // Strays among real traffic: an R beat on an ID with no read outstanding
+  // while other IDs have reads, and a B with a nonzero ID at any time
+  unsigned stray_r_busy = 0, stray_b_busy = 0;
+  HResp stray_resp = HResp::OK;
+  std::function<void(bool r, unsigned id)> on_stray;
 
   // Reads stop at a reset. Reads already started inside the block may still
   // reach AR, at most late_read_limit of them from the stop cycle on, and one
@@ -103,7 +114,7 @@ class HostAxi {
     bq_.clear();
     r_valid_ = r_stray_ = false;
     b_valid_ = b_stray_ = false;
-    stray_r = stray_b = 0;
+    stray_r = stray_b = stray_r_busy = stray_b_busy = 0;
     ar_hold_.reset();
     aw_hold_.reset();
     w_hold_.reset();
@@ -145,6 +156,7 @@ class HostAxi {
       ar_log_.push_back({now, r.addr});
       if (ar_log_.size() > 256) ar_log_.pop_front();
       r.resp = inject ? inject(r.addr) : HResp::OK;
+      if (r.resp != HResp::OK && inject_beat) r.fault_beat = inject_beat(r);
       auto& q = rq_[r.id];
       if (!q.empty() && q.back().due > r.due) r.due = q.back().due;
       q.push_back(r);
@@ -154,10 +166,12 @@ class HostAxi {
     // R
     if (r_valid_ && t->m_host_rready_o && r_stray_) {
       r_valid_ = r_stray_ = false;
-      stray_r--;
+      (r_stray_busy_ ? stray_r_busy : stray_r)--;
+      if (on_stray) on_stray(true, r_id_);
     } else if (r_valid_ && t->m_host_rready_o) {
       auto& q = rq_[r_id_];
       HostRead& r = q.front();
+      if (r_fault_ && !r.fault_at) r.fault_at = now;
       r_beats++;
       if (r_payload_) r_payload_beats++;
       r.beat++;
@@ -213,7 +227,8 @@ class HostAxi {
     // B
     if (b_valid_ && t->m_host_bready_o && b_stray_) {
       b_valid_ = b_stray_ = false;
-      stray_b--;
+      (b_stray_id_ ? stray_b_busy : stray_b)--;
+      if (on_stray) on_stray(false, b_stray_id_);
     } else if (b_valid_ && t->m_host_bready_o) {
       b_valid_ = false;
       bq_.pop_front();
@@ -231,6 +246,7 @@ class HostAxi {
     t->m_host_wready_i = ready_w_;
 
     if (!r_valid_ && stray_r) pick_stray();
+    if (!r_valid_ && stray_r_busy) pick_busy_stray();
     if (!r_valid_ && !chance(bp)) pick_beat(now);
     t->m_host_rvalid_i = r_valid_;
     if (r_valid_) {
@@ -241,10 +257,17 @@ class HostAxi {
       t->m_host_ruser_i = r_user_;
     }
 
-    if (!b_valid_ && stray_b && bq_.empty() && awq_.empty() && !t->m_host_awvalid_o) b_valid_ = b_stray_ = true;
+    if (!b_valid_ && stray_b && bq_.empty() && awq_.empty() && !t->m_host_awvalid_o) {
+      b_valid_ = b_stray_ = true;
+      b_stray_id_ = 0;
+    }
+    if (!b_valid_ && stray_b_busy && chance(0.5)) {
+      b_valid_ = b_stray_ = true;
+      b_stray_id_ = urand(1, 63);
+    }
     if (!b_valid_ && !bq_.empty() && bq_.front().first <= now && !chance(bp)) b_valid_ = true;
     t->m_host_bvalid_i = b_valid_;
-    t->m_host_bid_i = 0;
+    t->m_host_bid_i = b_stray_ ? b_stray_id_ : 0;
     t->m_host_bresp_i = b_valid_ && !b_stray_ ? bq_.front().second : 0;
   }
 
@@ -265,7 +288,28 @@ class HostAxi {
     r_resp_ = 0;
     r_user_ = false;
     r_payload_ = false;
+    r_fault_ = false;
     r_valid_ = r_stray_ = true;
+    r_stray_busy_ = false;
+  }
+
+  // One beat on a free ID while other IDs have reads outstanding. An ID that
+  // AR presents in this cycle is not free, since its read may be taken at
+  // the same edge as the beat.
+  void pick_busy_stray() {
+    if (rq_.empty() || !chance(0.5)) return;
+    std::vector<unsigned> free;
+    for (unsigned id = 0; id < 64; id++)
+      if (!rq_.count(id) && !(top->m_host_arvalid_o && top->m_host_arid_o == id)) free.push_back(id);
+    if (free.empty()) return;
+    r_id_ = free[urand(0, free.size() - 1)];
+    for (auto& b : r_beat_) b = urand(0, 255);
+    r_last_ = chance(0.5);
+    r_resp_ = stray_resp == HResp::CA ? 2 : stray_resp == HResp::UR ? 3 : 0;
+    r_user_ = stray_resp == HResp::POISON;
+    r_payload_ = false;
+    r_fault_ = false;
+    r_valid_ = r_stray_ = r_stray_busy_ = true;
   }
 
   void pick_beat(uint64_t now) {
@@ -279,8 +323,11 @@ class HostAxi {
     mem.read(a, r_beat_.data(), 32);
     r_id_ = id;
     r_last_ = r.beat == r.len;
-    r_resp_ = r.resp == HResp::CA ? 2 : r.resp == HResp::UR ? 3 : 0;
-    r_user_ = r.resp == HResp::POISON;
+    bool fault = r.fault_beat < 0 || (unsigned)r.fault_beat == r.beat;
+    HResp resp = fault ? r.resp : HResp::OK;
+    r_resp_ = resp == HResp::CA ? 2 : resp == HResp::UR ? 3 : 0;
+    r_user_ = resp == HResp::POISON;
+    r_fault_ = resp != HResp::OK;
     r_payload_ = is_data_addr && is_data_addr(r.addr);
     r_valid_ = true;
   }
@@ -302,7 +349,7 @@ class HostAxi {
     }
     TB_CHECK(nbytes <= 256, "host write of %u bytes", nbytes);
     if (is_data_addr && is_data_addr(w.addr)) w_payload_beats += w.data.size();
-    uint8_t resp = 0;
+    uint8_t resp = write_resp ? write_resp(w) : 0;
     if (bresp_err_next) {
       bresp_err_next--;
       resp = 2;
@@ -321,7 +368,9 @@ class HostAxi {
   uint64_t aw_since_ = 0;
   std::deque<std::pair<uint64_t, uint64_t>> ar_log_;
   unsigned late_reads_ = 0;
-  bool r_valid_ = false, r_last_ = false, r_user_ = false, r_payload_ = false;
+  bool r_valid_ = false, r_last_ = false, r_user_ = false, r_payload_ = false, r_fault_ = false;
+  bool r_stray_busy_ = false;
+  unsigned b_stray_id_ = 0;
   unsigned r_id_ = 0, r_resp_ = 0;
   Beat r_beat_{};
   bool b_valid_ = false;

@@ -18,6 +18,8 @@ class BufAxi {
   double bp = 0.0;
   bool hold_write = false;  // AWREADY and WREADY low while set
   std::function<bool(uint64_t addr, bool write)> inject_err;
+  // An error response taken: the first R beat of a failed read, or its B
+  std::function<void(uint64_t addr, bool write)> on_err;
   uint64_t reads = 0, writes = 0;
 
   explicit BufAxi(Vtn_top* t) : top(t) {}
@@ -57,6 +59,7 @@ class BufAxi {
     }
     if (r_valid_ && t->m_buf_rready_o) {
       auto& q = rq_[r_id_];
+      if (q.front().err && q.front().beat == 0 && on_err) on_err(q.front().addr, false);
       if (++q.front().beat > q.front().len) {
         q.pop_front();
         if (q.empty()) rq_.erase(r_id_);
@@ -91,6 +94,7 @@ class BufAxi {
     }
     if (b_valid_ && t->m_buf_bready_o) {
       auto& q = bq_[b_id_];
+      if (q.front().err && on_err) on_err(q.front().addr, true);
       q.pop_front();
       if (q.empty()) bq_.erase(b_id_);
       b_valid_ = false;

@@ -1,6 +1,7 @@
 // Transaction-level reference model of the controller
 #pragma once
 
+#include <algorithm>
 #include <deque>
 #include <functional>
 #include <map>
@@ -74,6 +75,26 @@ struct Cmd {
   uint64_t host_addr(size_t i) const { return pages[(offset + i) / 4096] + (offset + i) % 4096; }
 };
 using CmdP = std::shared_ptr<Cmd>;
+
+// Failures that reach a running command, each at the cycle its port showed
+// it. Only the first to reach the command counts, and a later one changes
+// nothing. A port shows a failure some cycles before the command sees it, so
+// failures less than `margin` apart may count in either order.
+struct RunFaults {
+  std::vector<std::pair<uint64_t, unsigned>> seen;  // cycle, status
+
+  void add(uint64_t cycle, unsigned status) { seen.push_back({cycle, status}); }
+  // Statuses the command may complete with, given its status without them
+  std::set<unsigned> allowed(unsigned clean, uint64_t margin) const {
+    if (seen.empty()) return {clean};
+    uint64_t first = UINT64_MAX;
+    for (auto& f : seen) first = std::min(first, f.first);
+    std::set<unsigned> out;
+    for (auto& [cycle, status] : seen)
+      if (cycle < first + margin) out.insert(status);
+    return out;
+  }
+};
 
 // Queue state the model keeps to predict queue creation
 struct RefQueue {

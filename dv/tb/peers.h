@@ -224,6 +224,7 @@ class Backend {
   std::function<bool(const BeDesc&)> hold_if;  // answers held back while true
   bool hold_cancel = false;                    // cancel ready low while set
   std::set<std::pair<unsigned, uint64_t>> media_err;
+  unsigned cancel_status = STATUS_ABORTED;  // answer of a cancelled descriptor
   std::function<void(const BeDesc&)> on_desc;
   std::function<void(const BeDesc&, unsigned status)> on_rsp;
   std::function<void(bool all, unsigned tag)> on_cancel;
@@ -346,7 +347,7 @@ class Backend {
 
   // Carry out a descriptor when its response is raised
   unsigned execute(const BeDesc& d) {
-    if (d.cancelled) return STATUS_ABORTED;
+    if (d.cancelled) return cancel_status;
     bool err = false;
     if (d.op == BE_READ || d.op == BE_WRITE || d.op == BE_WZ) {
       for (uint64_t l = d.lba; l <= d.lba + d.nlb; l++)

@@ -13,6 +13,9 @@ constexpr uint64_t SETTLE = 1500;
 // Blocks from here on belong to the commands under test, clear of the
 // neighbours' traffic
 constexpr uint64_t VICTIM_LBA = 1ull << 22;
+// The back end answers a cancelled descriptor with this vendor-specific
+// status, so that it can't be taken for Command Abort Requested
+constexpr unsigned CANCELLED = 7u << 8 | 0xc0;
 
 bool owns(const Cmd& c, const BeDesc& d) {
   unsigned op = c.opcode() == 0x02 ? BE_READ : c.opcode() == 0x01 ? BE_WRITE : 99;
@@ -209,53 +212,53 @@ HResp any_fault() { return (HResp)urand(1, 3); }
 
 }  // namespace
 
-// A 2 MiB read whose PRP list read fails meets an Abort of the same command.
-// When the failed list read has reached the command before the slot is
-// armed, the command ends with Data Transfer Error. In the other order the
-// list is chained after 100 to 120 entries, and the reads of its second
-// page past the entries of chunk 136 fail and are held. The command fills
-// every buffer slot and waits for one, so the Abort matches first and the
-// command ends with Command Abort Requested, but only after the failed
-// reads have returned. Neighbours run on SQ 2 throughout.
+// A 2 MiB read whose PRP list read fails, or whose first chunk gets a media
+// error, meets an Abort of the same command. When the failure has reached
+// the command before the slot is armed, the command keeps its status. In
+// the other order the list is chained after 100 to 120 entries, and the
+// reads of its second page past the entries of chunk 136 fail and are held.
+// The command fills every buffer slot and waits for one, so the Abort
+// matches first and the command ends with Command Abort Requested, but only
+// after the failed reads have returned. The back end answers the cancelled
+// chunks with a status of its own, which must not reach the CQE either.
+// Neighbours run on SQ 2 throughout.
 TB_TEST(errmix_abort_list) {
   if (!co_await bringup(env, 2, 64)) co_return;
   auto shared_probe = install_probe(env);
   Probe* probe = shared_probe.get();
   auto tr = neighbours(env, {2}, 0.5);
   Events start(env);
-  unsigned combined = 0;
+  env.be.cancel_status = CANCELLED;
+  enum Order { LIST_FIRST, ABORT_FIRST, MEDIA_FIRST };
+  static const char* const ORDER_NAMES[] = {"list read", "Abort", "media error"};
+  const Order orders[] = {LIST_FIRST, ABORT_FIRST, MEDIA_FIRST, LIST_FIRST, ABORT_FIRST, MEDIA_FIRST};
+  unsigned combined = 0, cancelled = 0;
 
-  for (unsigned round = 0; round < 4 && !log().failed; round++) {
-    bool list_first = round % 2 == 0;
+  for (unsigned round = 0; round < std::size(orders) && !log().failed; round++) {
+    Order order = orders[round];
     uint64_t lba = VICTIM_LBA + 8192ull * round;
     uint64_t closed = env.evt_count[EV_ABORT_CLOSED];
     unsigned first_page_entries = urand(100, 120);
     PrpOpts o;
-    if (!list_first) o.list_offset = 4096 - 8 * first_page_entries;
+    if (order == ABORT_FIRST) o.list_offset = 4096 - 8 * first_page_entries;
+    std::pair<unsigned, uint64_t> media = {0, lba + urand(0, 7)};
+    if (order == MEDIA_FIRST) env.be.media_err.insert(media);
     auto v = env.make_rw(false, 1, lba, 4095, o);
     uint64_t bad = v->list_pages.back();
-    unsigned bad_from = list_first ? 0 : 8 * (136 - first_page_entries);
-    probe->fault_from[bad] = bad_from;
+    unsigned bad_from = 8 * (136 - first_page_entries);
     probe->victims.push_back(v);
-    for (unsigned k = 0; k < 512; k++) probe->held.insert({v.get(), k});
-    if (list_first)
+    for (unsigned k = order == MEDIA_FIRST ? 1 : 0; k < 512; k++) probe->held.insert({v.get(), k});
+    if (order == LIST_FIRST) {
+      probe->fault_from[bad] = 0;
       env.ref.bad_pages.insert(bad);
-    else
+    } else if (order == ABORT_FIRST) {
+      probe->fault_from[bad] = bad_from;
       probe->held_from[bad] = bad_from;
+    }
     env.submit(1, v);
 
     auto a = abort_of(env, v);
-    if (list_first) {
-      // The failure is in before the Abort is even submitted
-      auto failed = [probe, bad] { return probe->read_fault.count(bad) > 0; };
-      if (!co_await wait_for(env, failed, 20000, "list read never failed")) co_return;
-      co_await cycles(SETTLE);
-      TB_CHECK(v->exp_status == ST_DATA_XFER, "test bug: model gives %03x for a failed list read", v->exp_status);
-      // Whether the slot still matches a command that has failed is not
-      // given, so either answer is taken
-      a->check_dw0 = !v->done;
-      a->exp_dw0 = 1;
-    } else {
+    if (order == ABORT_FIRST) {
       co_await until([v = v.get()] { return v->descs > 0; });
       for (unsigned seen = 0; seen != v->descs;) {
         seen = v->descs;
@@ -267,6 +270,20 @@ TB_TEST(errmix_abort_list) {
       v->expect.clear();
       a->check_dw0 = true;
       a->exp_dw0 = 0;
+    } else {
+      // The failure is in before the Abort is even submitted
+      auto failed = [probe, v = v.get(), bad, order] {
+        return order == LIST_FIRST ? probe->read_fault.count(bad) > 0 : probe->chunks[v][0].rsp > 0;
+      };
+      if (!co_await wait_for(env, failed, 20000, "the failure never showed")) co_return;
+      co_await cycles(SETTLE);
+      unsigned want = order == LIST_FIRST ? ST_DATA_XFER : ST_MEDIA;
+      TB_CHECK(v->exp_status == want, "test bug: model gives %03x for a failed %s", v->exp_status,
+               ORDER_NAMES[order]);
+      // Whether the slot still matches a command that has failed is not
+      // given, so either answer is taken
+      a->check_dw0 = !v->done;
+      a->exp_dw0 = 1;
     }
     uint64_t armed = probe->armed;
     env.submit(0, a);
@@ -275,7 +292,7 @@ TB_TEST(errmix_abort_list) {
     co_await cycles(300);
     for (unsigned k = 0; k < 512; k++) probe->held.erase({v.get(), k});
 
-    if (list_first) {
+    if (order != ABORT_FIRST) {
       combined++;
     } else {
       if (!co_await wait_for(env, [a = a.get()] { return a->done; }, 100000, "Abort did not complete")) co_return;
@@ -293,19 +310,27 @@ TB_TEST(errmix_abort_list) {
     }
     co_await env.wait_done(v);
     co_await env.wait_done(a);
-    note("round %u: %s first, target status %03x, Abort DW0 %u, %u chunks dispatched", round,
-         list_first ? "list read" : "Abort", v->status, a->dw0, v->descs);
+    if (v->status == ST_MEDIA)
+      TB_CHECK(v->raw_status == Backend::STATUS_MEDIA_ERR, "round %u: status field %04x, the back end gave %04x",
+               round, v->raw_status, Backend::STATUS_MEDIA_ERR);
+    unsigned answers = 0;
+    for (auto& [chunk, k] : probe->chunks[v.get()]) answers += k.status == CANCELLED;
+    cancelled += answers;
+    note("round %u: %s first, target status %03x, Abort DW0 %u, %u chunks dispatched, %u answered as cancelled", round,
+         ORDER_NAMES[order], v->status, a->dw0, v->descs, answers);
     env.ref.bad_pages.erase(bad);
     probe->fault_from.erase(bad);
+    env.be.media_err.erase(media);
     if (!co_await wait_for(env, [&env, closed] { return env.evt_count[EV_ABORT_CLOSED] > closed; }, 5000,
                            "no event 9 for the Abort slot"))
       co_return;
   }
   co_await stop_neighbours(env, tr);
-  std::printf("FIGURE errmix_abort_list rounds_combined=%u\n", combined);
-  TB_CHECK(combined == 4, "the list read failure met the Abort in only %u of 4 rounds", combined);
-  check_no_events(env, start, {EV_SQE_RD_ERR, EV_HOST_WR_ERR, EV_STRAY}, "Abort and list read errors");
-  co_await expect_csts(env, 1, "after list read errors");
+  std::printf("FIGURE errmix_abort_list rounds_combined=%u cancelled_answers=%u\n", combined, cancelled);
+  TB_CHECK(combined == std::size(orders), "the failure met the Abort in only %u of %zu rounds", combined,
+           std::size(orders));
+  check_no_events(env, start, {EV_SQE_RD_ERR, EV_HOST_WR_ERR, EV_STRAY}, "Abort, list read and media errors");
+  co_await expect_csts(env, 1, "after list read and media errors");
   co_await env.drain();
 }
 
@@ -619,6 +644,112 @@ TB_TEST(errmix_stray_beats) {
   co_await env.drain();
 }
 
+// An SQE read of eight entries fails on its first beat only, or on its last
+// beat only. Every entry of that read is lost, whatever beat it sat in: no
+// CQE, no descriptor and no data move, with event 3 and CSTS.CFS. SQ 1 runs
+// on beside it. Each round ends with a controller reset.
+TB_TEST(errmix_sqe_beats) {
+  struct Fault {
+    bool armed = false, last = false;
+    HResp kind = HResp::OK;
+    unsigned first = 0, count = 0, id = 0;
+    uint64_t ar = 0, beat = 0;
+    uint64_t base = 0, end = 0;
+    std::set<uint64_t> read_pages;  // host pages of every read since the fault was armed
+  };
+  auto shared_fault = std::make_shared<Fault>();
+  Fault* fault = shared_fault.get();
+  env.host.inject = [fault = shared_fault](uint64_t a) {
+    if (!fault->armed || a < fault->base || a >= fault->end) return HResp::OK;
+    fault->armed = false;
+    fault->first = (a - fault->base) / 64;
+    return fault->kind = any_fault();
+  };
+  env.host.inject_beat = [fault = shared_fault](const HostRead& r) {
+    fault->count = (r.len + 1) / 2;
+    fault->id = r.id;
+    fault->ar = r.issued;
+    return fault->last ? (int)r.len : 0;
+  };
+  auto scoreboard_rdone = env.host.on_rdone;
+  env.host.on_rdone = [scoreboard_rdone, fault = shared_fault](const HostRead& r) {
+    scoreboard_rdone(r);
+    if (r.fault_at && r.addr >= fault->base && r.addr < fault->end) fault->beat = r.fault_at;
+  };
+  auto scoreboard_ar = env.host.on_ar;
+  env.host.on_ar = [scoreboard_ar, fault = shared_fault](const HostRead& r) {
+    scoreboard_ar(r);
+    fault->read_pages.insert(r.addr & ~4095ull);
+  };
+
+  for (unsigned round = 0; round < 4 && !log().failed; round++) {
+    if (!co_await bringup(env, 2, 64)) co_return;
+    // AB 3 lets one read fetch eight entries
+    co_await env.apb.write(F_ARB, 3);
+    auto tr = neighbours(env, {1}, 0.5);
+    Events start(env);
+    co_await cycles(urand(0, 2000));
+
+    // Eight entries behind one doorbell, the first failing read among them
+    std::vector<std::pair<unsigned, CmdP>> cmds;
+    env.sq[2].hold_doorbell = true;
+    for (unsigned i = 0; i < 8; i++) {
+      unsigned entry = env.sq[2].tail;
+      auto c = env.make_rw(i & 1, 1, VICTIM_LBA + 64ull * (8 * round + i), urand(0, 15));
+      env.submit(2, c);
+      cmds.push_back({entry, c});
+    }
+    env.sq[2].hold_doorbell = false;
+    fault->base = env.sq[2].base;
+    fault->end = fault->base + 64ull * env.sq[2].size;
+    fault->last = round % 2;
+    fault->count = 0;
+    fault->read_pages.clear();
+    fault->armed = true;
+    env.ring_sq(2);
+    auto raised = [&env, &start] { return start.since(env, EV_SQE_RD_ERR) > 0; };
+    if (!co_await wait_for(env, raised, 20000, "no event 3 for a failed SQE read")) co_return;
+    co_await cycles(5000);
+
+    const char* beat = fault->last ? "last" : "first";
+    unsigned lost = 0;
+    for (auto& [entry, c] : cmds) {
+      bool in_read = (entry + env.sq[2].size - fault->first) % env.sq[2].size < fault->count;
+      if (!in_read) {
+        co_await env.wait_done(c);
+        continue;
+      }
+      lost++;
+      bool moved = c->descs > 0 || env.host_bytes_to(*c) > 0;
+      for (uint64_t page : c->pages) moved |= fault->read_pages.count(page) > 0;
+      TB_CHECK(!c->done, "round %u: CID %u in an SQE read failed on its %s beat completed, CQE @%llu status %03x", round,
+               c->cid, beat, (unsigned long long)c->completed, c->status);
+      TB_CHECK(!moved, "round %u: CID %u in an SQE read failed on its %s beat moved data or reached the back end",
+               round, c->cid, beat);
+    }
+    static const char* const KINDS[] = {"OKAY", "poisoned", "UR", "CA"};
+    note("round %u: SQE read of %u entries from entry %u, ID %u, AR @%llu, %s on its %s beat @%llu", round,
+         fault->count, fault->first, fault->id, (unsigned long long)fault->ar, KINDS[(int)fault->kind], beat,
+         (unsigned long long)fault->beat);
+    TB_CHECK(lost == fault->count && lost > 1, "round %u: %u commands in the failed read of %u entries", round, lost,
+             fault->count);
+    co_await expect_csts(env, 3, "after a failed SQE read");
+    check_no_events(env, start, {EV_HOST_WR_ERR, EV_STRAY}, "a failed SQE read");
+    co_await stop_neighbours(env, tr);
+    if (!co_await env.disable()) co_return;
+    co_await expect_csts(env, 0, "after the controller reset");
+  }
+  env.host.inject = nullptr;
+  env.host.inject_beat = nullptr;
+  if (!co_await bringup(env, 2, 64)) co_return;
+  Traffic t;
+  t.queues = {1, 2};
+  t.count = 30;
+  auto tr = start_traffic(env, t);
+  co_await until([tr = tr.get()] { return tr->done == tr->count; });
+  co_await env.drain();
+}
+
 namespace {
 
 // Clean and failing commands, at most one fault each. A failed list read or
@@ -684,6 +815,7 @@ TB_TEST(errmix_shutdown) {
       env.host.lat_max = 3000;
       env.be.lat_min = 500;
       env.be.lat_max = 4000;
+      env.be.cancel_status = CANCELLED;
     }
     std::set<const Cmd*> prompt;
     auto batch = fault_batch(env, VICTIM_LBA + 4096ull * shn, &prompt);
@@ -723,13 +855,13 @@ TB_TEST(errmix_shutdown) {
       auto& seen = probe->faults[c.get()].seen;
       bool first = prompt.count(c.get()) && !seen.empty() && seen.front().first + REACH <= began;
       early += first && shn == 2;
-      if (shn == 2 && !first) allowed.insert({ST_INTERNAL, Backend::STATUS_ABORTED});
+      if (shn == 2 && !first) allowed.insert({ST_INTERNAL, CANCELLED});
       if (c->done && !allowed.count(c->status))
         fail("%s: SQ %u CID %u opcode %02x status %03x, the model gives %03x%s", what, c->sqid, c->cid, c->opcode(),
              c->status, c->exp_status, first ? ", shown at its port before the shutdown" : "");
       own += c->status == c->exp_status;
       stopped += c->status == ST_INTERNAL && c->exp_status != ST_INTERNAL;
-      cancelled += c->status == Backend::STATUS_ABORTED;
+      cancelled += c->status == CANCELLED;
     }
     std::printf(
         "FIGURE errmix_shutdown %s: %zu commands, %u with the model's status (%u of them failed before it), %u "
@@ -743,6 +875,7 @@ TB_TEST(errmix_shutdown) {
     env.host.lat_max = 1000;
     env.be.lat_min = 20;
     env.be.lat_max = 300;
+    env.be.cancel_status = Backend::STATUS_ABORTED;
     env.ref.bad_pages.clear();
     env.be.media_err.clear();
     co_await env.drain(20000);

@@ -71,8 +71,10 @@ struct Probe {
   uint64_t armed = 0;                              // last Abort slot arm on APB
   uint64_t buf_errors = 0;
 
-  // Buffer error injection: the next write burst, or the next read of a slot
+  // Buffer error injection: a write burst, or a read of a slot, after
+  // `skip` more bursts
   bool arm_write = false;
+  unsigned skip = 0;
   CmdP write_victim;
   const Cmd* read_victim = nullptr;
   unsigned read_chunk = 0;
@@ -142,10 +144,12 @@ std::shared_ptr<Probe> install_probe(Env& env) {
   };
   env.buf.inject_err = [probe](uint64_t a, bool write) {
     if (write && probe->arm_write) {
+      if (probe->skip && probe->skip--) return false;
       probe->arm_write = false;
       return true;
     }
     if (!write && probe->read_slot >= 0 && ((a - SLOT_BASE) >> 12) == (uint64_t)probe->read_slot) {
+      if (probe->skip && probe->skip--) return false;
       probe->read_slot = -1;
       probe->read_victim = nullptr;
       return true;
@@ -219,9 +223,12 @@ HResp any_fault() { return (HResp)urand(1, 3); }
 // reads of its second page past the entries of chunk 136 fail and are held.
 // The command fills every buffer slot and waits for one, so the Abort
 // matches first and the command ends with Command Abort Requested, but only
-// after the failed reads have returned. The back end answers the cancelled
-// chunks with a status of its own, which must not reach the CQE either.
-// Neighbours run on SQ 2 throughout.
+// after the failed reads have returned. A 2 MiB write meets an Abort the
+// same way while the data reads of one dispatched chunk fail and are held.
+// Whether its Abort can match before those reads return is not given, so
+// if it does not, either status is taken as long as the slot agrees. The
+// back end answers the cancelled chunks with a status of its own, which
+// must not reach the CQE either. Neighbours run on SQ 2 throughout.
 TB_TEST(errmix_abort_list) {
   if (!co_await bringup(env, 2, 64)) co_return;
   auto shared_probe = install_probe(env);
@@ -229,9 +236,9 @@ TB_TEST(errmix_abort_list) {
   auto tr = neighbours(env, {2}, 0.5);
   Events start(env);
   env.be.cancel_status = CANCELLED;
-  enum Order { LIST_FIRST, ABORT_FIRST, MEDIA_FIRST };
-  static const char* const ORDER_NAMES[] = {"list read", "Abort", "media error"};
-  const Order orders[] = {LIST_FIRST, ABORT_FIRST, MEDIA_FIRST, LIST_FIRST, ABORT_FIRST, MEDIA_FIRST};
+  enum Order { LIST_FIRST, ABORT_FIRST, MEDIA_FIRST, ABORT_WRITE };
+  static const char* const ORDER_NAMES[] = {"list read", "Abort", "media error", "Abort of a write"};
+  const Order orders[] = {LIST_FIRST, ABORT_FIRST, MEDIA_FIRST, ABORT_WRITE, LIST_FIRST, ABORT_FIRST, ABORT_WRITE};
   unsigned combined = 0, cancelled = 0;
 
   for (unsigned round = 0; round < std::size(orders) && !log().failed; round++) {
@@ -243,32 +250,35 @@ TB_TEST(errmix_abort_list) {
     if (order == ABORT_FIRST) o.list_offset = 4096 - 8 * first_page_entries;
     std::pair<unsigned, uint64_t> media = {0, lba + urand(0, 7)};
     if (order == MEDIA_FIRST) env.be.media_err.insert(media);
-    auto v = env.make_rw(false, 1, lba, 4095, o);
-    uint64_t bad = v->list_pages.back();
-    unsigned bad_from = 8 * (136 - first_page_entries);
+    auto v = env.make_rw(order == ABORT_WRITE, 1, lba, 4095, o);
+    uint64_t bad = order == ABORT_WRITE ? v->pages[urand(20, 60)] : v->list_pages.back();
+    unsigned bad_from = order == ABORT_WRITE ? 0 : 8 * (136 - first_page_entries);
     probe->victims.push_back(v);
     for (unsigned k = order == MEDIA_FIRST ? 1 : 0; k < 512; k++) probe->held.insert({v.get(), k});
     if (order == LIST_FIRST) {
       probe->fault_from[bad] = 0;
       env.ref.bad_pages.insert(bad);
-    } else if (order == ABORT_FIRST) {
+    } else if (order == ABORT_FIRST || order == ABORT_WRITE) {
       probe->fault_from[bad] = bad_from;
       probe->held_from[bad] = bad_from;
     }
     env.submit(1, v);
 
     auto a = abort_of(env, v);
-    if (order == ABORT_FIRST) {
+    if (order == ABORT_FIRST || order == ABORT_WRITE) {
+      // Dispatch stops once the chunks hold every slot. A write's
+      // descriptors wait for its host data, so it gets a longer look.
       co_await until([v = v.get()] { return v->descs > 0; });
       for (unsigned seen = 0; seen != v->descs;) {
         seen = v->descs;
-        co_await cycles(1000);
+        co_await cycles(order == ABORT_WRITE ? 4000 : 1000);
       }
       uint64_t t0 = env.now;
       co_await until([probe, bad, &env, t0] { return probe->fault_ar.count(bad) || env.now - t0 > 5000; });
       v->exp_status = ST_ABORT_REQ;
       v->expect.clear();
-      a->check_dw0 = true;
+      v->any_status = order == ABORT_WRITE;
+      a->check_dw0 = order == ABORT_FIRST;
       a->exp_dw0 = 0;
     } else {
       // The failure is in before the Abort is even submitted
@@ -292,24 +302,43 @@ TB_TEST(errmix_abort_list) {
     co_await cycles(300);
     for (unsigned k = 0; k < 512; k++) probe->held.erase({v.get(), k});
 
-    if (order != ABORT_FIRST) {
+    bool matched = true;
+    if (order == ABORT_WRITE) {
+      uint64_t t0 = env.now;
+      co_await until([a = a.get(), &env, t0] { return a->done || env.now - t0 > 20000; });
+      matched = a->done;
+      if (!matched) {
+        note("round %u: the Abort of the write waits for its held data reads", round);
+        probe->held_from.erase(bad);
+      }
+    }
+    if (order == LIST_FIRST || order == MEDIA_FIRST) {
       combined++;
-    } else {
+    } else if (matched) {
       if (!co_await wait_for(env, [a = a.get()] { return a->done; }, 100000, "Abort did not complete")) co_return;
+      TB_CHECK(a->dw0 == 0, "round %u: Abort DW0 %u with the failed read still held", round, a->dw0);
       bool issued = probe->fault_ar.count(bad) > 0;
       if (issued) {
         combined++;
         co_await cycles(SETTLE);
-        TB_CHECK(!v->done, "round %u: CQE of CID %u while its failed list read was held", round, v->cid);
+        TB_CHECK(!v->done, "round %u: CQE of CID %u while its failed read was held", round, v->cid);
       }
       probe->held_from.erase(bad);
       co_await env.wait_done(v);
       if (issued)
         TB_CHECK(probe->read_fault.count(bad) && v->completed > probe->read_fault[bad],
-                 "round %u: CQE @%llu before its failed list read returned", round, (unsigned long long)v->completed);
+                 "round %u: CQE @%llu before its failed read returned", round, (unsigned long long)v->completed);
     }
     co_await env.wait_done(v);
     co_await env.wait_done(a);
+    if (order == ABORT_WRITE) {
+      if (!matched) combined += probe->fault_ar.count(bad) > 0;
+      std::set<unsigned> allowed = {ST_ABORT_REQ};
+      if (!matched) allowed.insert(ST_DATA_XFER);
+      TB_CHECK(allowed.count(v->status), "round %u: write status %03x", round, v->status);
+      TB_CHECK(v->status != ST_ABORT_REQ || a->dw0 == 0, "round %u: Command Abort Requested, but Abort DW0 %u", round,
+               a->dw0);
+    }
     if (v->status == ST_MEDIA)
       TB_CHECK(v->raw_status == Backend::STATUS_MEDIA_ERR, "round %u: status field %04x, the back end gave %04x",
                round, v->raw_status, Backend::STATUS_MEDIA_ERR);
@@ -359,6 +388,9 @@ TB_TEST(errmix_media_buf) {
     unsigned buffer_chunk = write ? 3 : (media_chunk + urand(1, 3)) % 4;
     uint64_t bad_block = lba + 8 * media_chunk + urand(0, 7);
     env.be.media_err.insert({0, bad_block});
+    // The buffer error is on the first, the last or another burst of the chunk
+    unsigned burst = chance(0.33) ? 0 : chance(0.5) ? 7 : urand(1, 6);
+    probe->skip = burst;
     PrpOpts o;
     if (!write) o.offset = 4 * urand(0, 1023);
     auto v = env.make_rw(write, 1, lba, 31, o);
@@ -433,8 +465,9 @@ TB_TEST(errmix_media_buf) {
     if (v->status == ST_MEDIA)
       TB_CHECK(v->raw_status == Backend::STATUS_MEDIA_ERR, "%s: status field %04x, the back end gave %04x", what,
                v->raw_status, Backend::STATUS_MEDIA_ERR);
-    note("round %u: %s, media chunk %u, buffer chunk %u, %s first: status %03x, %zu failures seen", round, what,
-         media_chunk, buffer_chunk, media_first ? "media" : "buffer", v->status, probe->faults[v.get()].seen.size());
+    note("round %u: %s, media chunk %u, buffer chunk %u burst %u, %s first: status %03x, %zu failures seen", round,
+         what, media_chunk, buffer_chunk, burst, media_first ? "media" : "buffer", v->status,
+         probe->faults[v.get()].seen.size());
     env.be.media_err.erase({0, bad_block});
   }
   co_await stop_neighbours(env, tr);
@@ -613,8 +646,7 @@ TB_TEST(errmix_stray_beats) {
       }
       env.ref.bad_pages.insert(page);
     } else {
-      // The first beat of a list read carries the command's first entries
-      plan->pages[v->list_pages[0]] = false;
+      plan->pages[v->list_pages[0]] = chance(0.5);
       env.ref.bad_pages.insert(v->list_pages[0]);
     }
     env.submit(1 + i % 2, v);
@@ -892,9 +924,9 @@ TB_TEST(errmix_shutdown) {
 }
 
 // The data write of a read gets an error response that returns, late,
-// while a controller reset drains, with failing commands in flight around
-// it. Event 4 is raised before the reset goes quiet, CSTS reads 0 after the
-// clear, and the next enable starts without CFS.
+// while a controller reset or an FLR drains, with failing commands in
+// flight around it. Event 4 is raised before the reset goes quiet, CSTS
+// reads 0 after the clear, and the next enable starts without CFS.
 TB_TEST(errmix_reset_write_error) {
   env.host.inject = [&env](uint64_t a) { return env.ref.bad_pages.count(a & ~4095ull) ? HResp::CA : HResp::OK; };
   for (unsigned round = 0; round < 2 && !log().failed; round++) {
@@ -917,18 +949,24 @@ TB_TEST(errmix_reset_write_error) {
     for (unsigned q = 0; q < NUM_QUEUES; q++)
       for (auto& [cid, c] : env.sq[q].out) c->any_status = true;
 
-    uint64_t errors = env.evt_count[EV_HOST_WR_ERR], quiet = env.evt_count[EV_RESET_QUIET];
-    uint32_t cc = co_await env.bar.read(R_CC);
-    auto op = env.bar.post(R_CC, cc & ~1u);
-    co_await until([op = op.get()] { return op->done; });
+    bool flr = round == 1;
+    uint64_t errors = env.evt_count[EV_HOST_WR_ERR], quiet = env.evt_count[EV_RESET_QUIET], began = env.now + 1;
+    if (flr) {
+      env.top->flr_req_i = 1;
+    } else {
+      uint32_t cc = co_await env.bar.read(R_CC);
+      auto op = env.bar.post(R_CC, cc & ~1u);
+      co_await until([op = op.get()] { return op->done; });
+      began = op->finished;
+    }
     // The failed write's B response is due no earlier than this
-    TB_CHECK(*written + env.host.wlat_min > op->finished, "round %u: the write error may have come before the reset",
-             round);
+    TB_CHECK(*written + env.host.wlat_min > began, "round %u: the write error may have come before the reset", round);
     co_await until([&env, quiet] { return env.evt_count[EV_RESET_QUIET] > quiet || log().failed; });
     TB_CHECK(env.evt_count[EV_HOST_WR_ERR] > errors, "round %u: reset quiet with no event 4 for the failed write",
              round);
     TB_CHECK(env.host.writes_outstanding() == 0, "round %u: reset quiet with %zu host writes open", round,
              env.host.writes_outstanding());
+    if (flr) co_await until([&env] { return env.top->flr_done_o; });
     for (;;) {
       uint32_t csts = co_await env.bar.read(R_CSTS);
       if (!(csts & 1)) {
@@ -937,7 +975,11 @@ TB_TEST(errmix_reset_write_error) {
       }
       co_await cycles(20);
     }
-    env.forget_controller_state(false);
+    env.forget_controller_state(flr);
+    if (flr) {
+      env.top->flr_req_i = 0;
+      co_await until([&env] { return !env.top->flr_done_o; });
+    }
     env.host.write_resp = nullptr;
     env.host.wlat_min = 20;
     env.host.wlat_max = 120;

@@ -265,6 +265,7 @@ TB_TEST(errmix_abort_list) {
     env.submit(1, v);
 
     auto a = abort_of(env, v);
+    unsigned descs_after_failure = 0;
     if (order == ABORT_FIRST || order == ABORT_WRITE) {
       // Dispatch stops once the chunks hold every slot. A write's
       // descriptors wait for its host data, so it gets a longer look.
@@ -287,6 +288,7 @@ TB_TEST(errmix_abort_list) {
       };
       if (!co_await wait_for(env, failed, 20000, "the failure never showed")) co_return;
       co_await cycles(SETTLE);
+      descs_after_failure = v->descs;
       unsigned want = order == LIST_FIRST ? ST_DATA_XFER : ST_MEDIA;
       TB_CHECK(v->exp_status == want, "test bug: model gives %03x for a failed %s", v->exp_status,
                ORDER_NAMES[order]);
@@ -331,6 +333,11 @@ TB_TEST(errmix_abort_list) {
     }
     co_await env.wait_done(v);
     co_await env.wait_done(a);
+    // The held answers freed their slots, but a failed command dispatches
+    // no further chunk
+    if (order == LIST_FIRST || order == MEDIA_FIRST)
+      TB_CHECK(v->descs == descs_after_failure, "round %u: %u descriptors after the failure, %u before", round,
+               v->descs - descs_after_failure, descs_after_failure);
     if (order == ABORT_WRITE) {
       if (!matched) combined += probe->fault_ar.count(bad) > 0;
       std::set<unsigned> allowed = {ST_ABORT_REQ};
@@ -631,10 +638,12 @@ TB_TEST(errmix_stray_beats) {
   std::vector<CmdP> victims;
   for (unsigned i = 0; i < 16 && !log().failed; i++) {
     uint64_t lba = VICTIM_LBA + 1024ull * i;
-    bool write = i % 4 != 3;
+    bool write = i % 4 != 3, dsm = i % 8 == 5;
     PrpOpts o;
     o.offset = 4 * urand(0, 1023);
-    auto v = env.make_rw(write, 1, lba, urand(write ? 8 : 24, 96) - 1, o);
+    // A Dataset Management range list is a data read as well
+    auto v = dsm ? env.make_dsm(1, urand(0, 255), chance(0.5), o)
+                 : env.make_rw(write, 1, lba, urand(write ? 8 : 24, 96) - 1, o);
     if (write) {
       // One data page, or two with one failing first and one last
       uint64_t page = v->pages[urand(0, v->pages.size() - 1)];

@@ -489,7 +489,9 @@ TB_TEST(errmix_media_buf) {
 // data of a read, and on an MSI-X message, each followed by CQ wraps. The
 // error sets CSTS.CFS and raises event 4, and every command, the one whose
 // write failed included, completes as the model says. A failed list read
-// runs alongside. The controller reset clears CFS.
+// runs alongside, and in the later rounds stray B responses with nonzero
+// IDs and a stray R beat come among the real ones, each raising event 5.
+// The controller reset clears CFS.
 TB_TEST(errmix_write_error_wrap) {
   if (!co_await bringup(env, 2, 8)) co_return;
   struct Arm {
@@ -519,8 +521,13 @@ TB_TEST(errmix_write_error_wrap) {
   Events start(env);
 
   for (unsigned round = 0; round < 6 && !log().failed; round++) {
-    uint64_t errors = env.evt_count[EV_HOST_WR_ERR];
+    uint64_t errors = env.evt_count[EV_HOST_WR_ERR], strays = env.evt_count[EV_STRAY];
     unsigned hits = arm->hits;
+    if (round >= 3) {
+      env.host.stray_b_busy = 2;
+      env.host.stray_r_busy = 1;
+      env.host.stray_resp = any_fault();
+    }
     arm->code = chance(0.5) ? 2 : 3;
     arm->kind = round % 3;
     Traffic t;
@@ -560,8 +567,14 @@ TB_TEST(errmix_write_error_wrap) {
     co_await expect_csts(env, 3, "after a host write error");
     TB_CHECK(v->status == ST_OK && l->status == ST_DATA_XFER, "round %u: statuses %03x and %03x", round, v->status,
              l->status);
+    if (round >= 3) {
+      TB_CHECK(env.host.stray_b_busy == 0 && env.host.stray_r_busy == 0, "round %u: strays never sent", round);
+      TB_CHECK(env.evt_count[EV_STRAY] > strays, "round %u: strays among the write errors raised no event 5", round);
+    } else {
+      TB_CHECK(env.evt_count[EV_STRAY] == strays, "round %u: event 5 with no stray sent", round);
+    }
   }
-  check_no_events(env, start, {EV_SQE_RD_ERR, EV_STRAY}, "host write errors");
+  check_no_events(env, start, {EV_SQE_RD_ERR}, "host write errors");
 
   if (!co_await env.disable()) co_return;
   co_await expect_csts(env, 0, "after the controller reset");

@@ -5,8 +5,8 @@ namespace tb {
 
 namespace {
 
-// A failure shown at a port reaches its command within this many cycles
-// when nothing holds the command back
+// Two failures shown at their ports less than this many cycles apart may
+// reach their command in either order
 constexpr uint64_t REACH = 200;
 // Wait after a failure before the stimulus whose order against it we test
 constexpr uint64_t SETTLE = 1500;
@@ -55,8 +55,8 @@ Task<> expect_csts(Env& env, uint32_t want, const char* what) {
 // What the ports showed of the commands under test
 struct Probe {
   struct Chunk {
-    unsigned tag = 0, slot = 0;
-    uint64_t desc = 0, rsp = 0;
+    unsigned slot = 0;
+    uint64_t rsp = 0;
     unsigned status = 0;
   };
   std::vector<CmdP> victims;
@@ -66,7 +66,6 @@ struct Probe {
   std::map<uint64_t, unsigned> held_from;          // host page, offset from which reads are held back
   std::map<uint64_t, unsigned> fault_from;         // host page, offset from which reads fail
   std::map<uint64_t, uint64_t> fault_ar;           // host page, cycle of its first failing read
-  std::map<uint64_t, uint64_t> first_ar;           // host page, cycle of its first read
   std::map<uint64_t, uint64_t> read_fault;         // host page, cycle of its first faulty beat
   uint64_t armed = 0;                              // last Abort slot arm on APB
   uint64_t buf_errors = 0;
@@ -89,11 +88,6 @@ struct Probe {
 std::shared_ptr<Probe> install_probe(Env& env) {
   // The hooks hold the probe, since they can still run after the test body
   auto probe = std::make_shared<Probe>();
-  auto ar = env.host.on_ar;
-  env.host.on_ar = [ar, probe, &env](const HostRead& r) {
-    ar(r);
-    probe->first_ar.emplace(r.addr & ~4095ull, env.now);
-  };
   auto rdone = env.host.on_rdone;
   env.host.on_rdone = [rdone, probe](const HostRead& r) {
     rdone(r);
@@ -120,9 +114,7 @@ std::shared_ptr<Probe> install_probe(Env& env) {
     for (auto& v : probe->victims)
       if (!v->done && owns(*v, d)) {
         auto& k = probe->chunks[v.get()][d.chunk];
-        k.tag = d.tag;
         k.slot = d.slot;
-        k.desc = env.now;
         if (v.get() == probe->read_victim && d.chunk == probe->read_chunk) probe->read_slot = d.slot;
       }
   };
@@ -167,7 +159,7 @@ std::shared_ptr<Probe> install_probe(Env& env) {
     unsigned slot = (a - SLOT_BASE) >> 12;
     for (auto& [c, list] : probe->chunks)
       for (auto& [n, k] : list)
-        if (k.slot == slot && k.rsp && !c->done && (c->opcode() == 0x02)) probe->add_fault(c, env.now, ST_INTERNAL);
+        if (k.slot == slot && k.rsp && !c->done && c->opcode() == 0x02) probe->add_fault(c, env.now, ST_INTERNAL);
   };
   auto apb = env.apb.on_done;
   env.apb.on_done = [apb, probe, &env](const RegOp& op) {
@@ -776,8 +768,8 @@ TB_TEST(errmix_sqe_beats) {
       lost++;
       bool moved = c->descs > 0 || env.host_bytes_to(*c) > 0;
       for (uint64_t page : c->pages) moved |= fault->read_pages.count(page) > 0;
-      TB_CHECK(!c->done, "round %u: CID %u in an SQE read failed on its %s beat completed, CQE @%llu status %03x", round,
-               c->cid, beat, (unsigned long long)c->completed, c->status);
+      TB_CHECK(!c->done, "round %u: CID %u in an SQE read failed on its %s beat completed, CQE @%llu status %03x",
+               round, c->cid, beat, (unsigned long long)c->completed, c->status);
       TB_CHECK(!moved, "round %u: CID %u in an SQE read failed on its %s beat moved data or reached the back end",
                round, c->cid, beat);
     }

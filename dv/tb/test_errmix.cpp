@@ -736,7 +736,7 @@ TB_TEST(errmix_sqe_beats) {
     Events start(env);
     co_await cycles(urand(0, 2000));
 
-    // Eight entries behind one doorbell, the first failing read among them
+    // Eight entries behind one doorbell, and the first SQE read of SQ 2 fails
     std::vector<std::pair<unsigned, CmdP>> cmds;
     env.sq[2].hold_doorbell = true;
     for (unsigned i = 0; i < 8; i++) {

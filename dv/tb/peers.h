@@ -225,6 +225,8 @@ class Backend {
   bool hold_cancel = false;                    // cancel ready low while set
   std::set<std::pair<unsigned, uint64_t>> media_err;
   unsigned cancel_status = STATUS_ABORTED;  // answer of a cancelled descriptor
+  // Blocks that fail with a status of their own rather than a media error
+  std::map<std::pair<unsigned, uint64_t>, unsigned> block_status;
   std::function<void(const BeDesc&)> on_desc;
   std::function<void(const BeDesc&, unsigned status)> on_rsp;
   std::function<void(bool all, unsigned tag)> on_cancel;
@@ -349,9 +351,16 @@ class Backend {
   unsigned execute(const BeDesc& d) {
     if (d.cancelled) return cancel_status;
     bool err = false;
+    unsigned status = STATUS_MEDIA_ERR;
     if (d.op == BE_READ || d.op == BE_WRITE || d.op == BE_WZ) {
-      for (uint64_t l = d.lba; l <= d.lba + d.nlb; l++)
+      for (uint64_t l = d.lba; l <= d.lba + d.nlb; l++) {
         if (media_err.count({d.ns, l})) err = true;
+        auto it = block_status.find({d.ns, l});
+        if (it != block_status.end()) {
+          err = true;
+          status = it->second;
+        }
+      }
     }
     uint64_t slot_addr = slot_base + 4096ull * d.slot;
     unsigned bs = ns[d.ns].bs();
@@ -362,7 +371,7 @@ class Backend {
     } else if (d.op == BE_WZ && !err) {
       for (unsigned b = 0; b <= d.nlb; b++) std::fill(block(d.ns, d.lba + b).begin(), block(d.ns, d.lba + b).end(), 0);
     }
-    return err ? STATUS_MEDIA_ERR : 0;
+    return err ? status : 0;
   }
 
   std::map<std::pair<unsigned, uint64_t>, std::vector<uint8_t>> flash_;

@@ -477,6 +477,58 @@ TB_TEST(errmix_media_buf) {
   co_await env.drain();
 }
 
+// Two chunks of a 16 KiB read or write fail at the back end with different
+// statuses, a media error with DNR and Deallocated or Unwritten Logical Block
+// without it. The answer of one chunk is held until the other's has shown,
+// and the command reports the first one whole, DNR included.
+TB_TEST(errmix_backend_pair) {
+  if (!co_await bringup(env, 2, 64)) co_return;
+  auto shared_probe = install_probe(env);
+  Probe* probe = shared_probe.get();
+  auto tr = neighbours(env, {2}, 0.5);
+  Events start(env);
+  const unsigned statuses[2] = {Backend::STATUS_MEDIA_ERR, 2u << 8 | 0x87};
+
+  std::vector<std::pair<bool, unsigned>> rounds = {{false, 0}, {false, 1}, {true, 0}, {true, 1}};
+  std::shuffle(rounds.begin(), rounds.end(), rng());
+  for (unsigned round = 0; round < rounds.size() && !log().failed; round++) {
+    auto [write, first] = rounds[round];
+    uint64_t lba = VICTIM_LBA + 64ull * round;
+    unsigned chunks[2];
+    chunks[0] = urand(0, 3);
+    chunks[1] = (chunks[0] + urand(1, 3)) % 4;
+    for (unsigned k = 0; k < 2; k++) env.be.block_status[{0, lba + 8 * chunks[k] + urand(0, 7)}] = statuses[k];
+    PrpOpts o;
+    o.offset = 4 * urand(0, 1023);
+    auto v = env.make_rw(write, 1, lba, 31, o);
+    v->any_status = true;
+    probe->victims.push_back(v);
+    unsigned early = chunks[first], late = chunks[1 - first];
+    probe->held.insert({v.get(), late});
+    env.submit(1, v);
+    auto answered = [probe, v = v.get(), early] { return probe->chunks[v][early].rsp > 0; };
+    if (!co_await wait_for(env, answered, 30000, "the first failing chunk was never answered")) co_return;
+    co_await cycles(SETTLE);
+    probe->held.erase({v.get(), late});
+    co_await env.wait_done(v);
+
+    auto allowed = probe->faults[v.get()].allowed(ST_OK, REACH);
+    unsigned want = statuses[first];
+    TB_CHECK(allowed.size() == 1 && allowed.count(want & 0x7ff), "round %u: test bug, %zu statuses allowed", round,
+             allowed.size());
+    TB_CHECK(v->raw_status == want, "round %u: %s whose chunk %u failed with %04x before chunk %u failed with %04x: "
+             "status field %04x", round, write ? "write" : "read", early, want, late, statuses[1 - first],
+             v->raw_status);
+    note("round %u: %s, chunk %u answered %04x first, chunk %u %04x later: status field %04x", round,
+         write ? "write" : "read", early, want, late, statuses[1 - first], v->raw_status);
+    env.be.block_status.clear();
+  }
+  co_await stop_neighbours(env, tr);
+  check_no_events(env, start, {EV_SQE_RD_ERR, EV_HOST_WR_ERR, EV_STRAY}, "back-end errors");
+  co_await expect_csts(env, 1, "after back-end errors");
+  co_await env.drain();
+}
+
 // A host write error on a CQE in the last entry of an 8-entry CQ, on the
 // data of a read, and on an MSI-X message, each followed by CQ wraps. The
 // error sets CSTS.CFS and raises event 4, and every command, the one whose

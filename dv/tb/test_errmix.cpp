@@ -67,6 +67,7 @@ struct Probe {
   std::map<uint64_t, unsigned> fault_from;         // host page, offset from which reads fail
   std::map<uint64_t, uint64_t> fault_ar;           // host page, cycle of its first failing read
   std::map<uint64_t, uint64_t> read_fault;         // host page, cycle of its first faulty beat
+  std::map<uint64_t, uint64_t> read_done;          // host page, cycle its last read so far returned
   uint64_t armed = 0;                              // last Abort slot arm on APB
   uint64_t buf_errors = 0;
 
@@ -89,10 +90,11 @@ std::shared_ptr<Probe> install_probe(Env& env) {
   // The hooks hold the probe, since they can still run after the test body
   auto probe = std::make_shared<Probe>();
   auto rdone = env.host.on_rdone;
-  env.host.on_rdone = [rdone, probe](const HostRead& r) {
+  env.host.on_rdone = [rdone, probe, &env](const HostRead& r) {
     rdone(r);
-    if (!r.fault_at) return;
     uint64_t page = r.addr & ~4095ull;
+    probe->read_done[page] = env.now;
+    if (!r.fault_at) return;
     probe->read_fault.emplace(page, r.fault_at);
     for (auto& v : probe->victims)
       if (uses_page(*v, page)) probe->add_fault(v.get(), r.fault_at, ST_DATA_XFER);
@@ -526,6 +528,58 @@ TB_TEST(errmix_backend_pair) {
   co_await stop_neighbours(env, tr);
   check_no_events(env, start, {EV_SQE_RD_ERR, EV_HOST_WR_ERR, EV_STRAY}, "back-end errors");
   co_await expect_csts(env, 1, "after back-end errors");
+  co_await env.drain();
+}
+
+// A write whose last PRP list entry has a nonzero offset also fails the data
+// reads of its first chunk, which PRP1 alone covers. Holding the list read
+// puts the Data Transfer Error first, and holding the data reads puts PRP
+// Offset Invalid first, and each command reports the one that came first.
+TB_TEST(errmix_prp_offset_data) {
+  if (!co_await bringup(env, 2, 64)) co_return;
+  auto shared_probe = install_probe(env);
+  Probe* probe = shared_probe.get();
+  auto tr = neighbours(env, {2}, 0.5);
+  Events start(env);
+
+  for (unsigned round = 0; round < 4 && !log().failed; round++) {
+    bool data_first = round % 2 == 0;
+    PrpOpts o;
+    o.bad_list_entry = true;
+    o.list_offset = 8 * urand(0, 400);
+    auto v = env.make_rw(true, 1, VICTIM_LBA + 128ull * round, 8 * urand(3, 12) - 1, o);
+    uint64_t data = v->pages[0], list = v->list_pages[0];
+    probe->fault_from[data] = 0;
+    probe->held_from[data_first ? list : data] = 0;
+    probe->victims.push_back(v);
+    env.submit(1, v);
+    TB_CHECK(v->exp_status == ST_PRP_OFFSET, "test bug: model gives %03x", v->exp_status);
+    v->any_status = true;
+
+    // Every read of the first chunk must be back before its failure counts
+    if (data_first) {
+      auto failed = [probe, data] { return probe->read_fault.count(data) > 0; };
+      if (!co_await wait_for(env, failed, 20000, "the data read never failed")) co_return;
+      co_await cycles(2 * SETTLE);
+      probe->held_from.erase(list);
+    } else {
+      auto listed = [probe, list] { return probe->read_done.count(list) > 0; };
+      if (!co_await wait_for(env, listed, 20000, "the list was never read while the data reads were held"))
+        co_return;
+      co_await cycles(SETTLE);
+      probe->held_from.erase(data);
+    }
+    co_await env.wait_done(v);
+    unsigned want = data_first ? ST_DATA_XFER : ST_PRP_OFFSET;
+    TB_CHECK(v->status == want, "round %u: %s came first, status %03x, expected %03x", round,
+             data_first ? "the failed data read" : "the list entry offset", v->status, want);
+    note("round %u: %s first, status %03x, %u descriptors", round, data_first ? "data read" : "list entry offset",
+         v->status, v->descs);
+    probe->fault_from.erase(data);
+  }
+  co_await stop_neighbours(env, tr);
+  check_no_events(env, start, {EV_SQE_RD_ERR, EV_HOST_WR_ERR, EV_STRAY}, "list entry offsets and data read errors");
+  co_await expect_csts(env, 1, "after list entry offsets and data read errors");
   co_await env.drain();
 }
 

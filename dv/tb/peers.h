@@ -18,6 +18,8 @@ class BufAxi {
   double bp = 0.0;
   bool hold_write = false;  // AWREADY and WREADY low while set
   std::function<bool(uint64_t addr, bool write)> inject_err;
+  // An error response taken: the first R beat of a failed read, or its B
+  std::function<void(uint64_t addr, bool write)> on_err;
   uint64_t reads = 0, writes = 0;
 
   explicit BufAxi(Vtn_top* t) : top(t) {}
@@ -57,6 +59,7 @@ class BufAxi {
     }
     if (r_valid_ && t->m_buf_rready_o) {
       auto& q = rq_[r_id_];
+      if (q.front().err && q.front().beat == 0 && on_err) on_err(q.front().addr, false);
       if (++q.front().beat > q.front().len) {
         q.pop_front();
         if (q.empty()) rq_.erase(r_id_);
@@ -91,6 +94,7 @@ class BufAxi {
     }
     if (b_valid_ && t->m_buf_bready_o) {
       auto& q = bq_[b_id_];
+      if (q.front().err && on_err) on_err(q.front().addr, true);
       q.pop_front();
       if (q.empty()) bq_.erase(b_id_);
       b_valid_ = false;
@@ -220,6 +224,9 @@ class Backend {
   std::function<bool(const BeDesc&)> hold_if;  // answers held back while true
   bool hold_cancel = false;                    // cancel ready low while set
   std::set<std::pair<unsigned, uint64_t>> media_err;
+  unsigned cancel_status = STATUS_ABORTED;  // answer of a cancelled descriptor
+  // Blocks that fail with a status of their own rather than a media error
+  std::map<std::pair<unsigned, uint64_t>, unsigned> block_status;
   std::function<void(const BeDesc&)> on_desc;
   std::function<void(const BeDesc&, unsigned status)> on_rsp;
   std::function<void(bool all, unsigned tag)> on_cancel;
@@ -342,11 +349,18 @@ class Backend {
 
   // Carry out a descriptor when its response is raised
   unsigned execute(const BeDesc& d) {
-    if (d.cancelled) return STATUS_ABORTED;
+    if (d.cancelled) return cancel_status;
     bool err = false;
+    unsigned status = STATUS_MEDIA_ERR;
     if (d.op == BE_READ || d.op == BE_WRITE || d.op == BE_WZ) {
-      for (uint64_t l = d.lba; l <= d.lba + d.nlb; l++)
+      for (uint64_t l = d.lba; l <= d.lba + d.nlb; l++) {
         if (media_err.count({d.ns, l})) err = true;
+        auto it = block_status.find({d.ns, l});
+        if (it != block_status.end()) {
+          err = true;
+          status = it->second;
+        }
+      }
     }
     uint64_t slot_addr = slot_base + 4096ull * d.slot;
     unsigned bs = ns[d.ns].bs();
@@ -357,7 +371,7 @@ class Backend {
     } else if (d.op == BE_WZ && !err) {
       for (unsigned b = 0; b <= d.nlb; b++) std::fill(block(d.ns, d.lba + b).begin(), block(d.ns, d.lba + b).end(), 0);
     }
-    return err ? STATUS_MEDIA_ERR : 0;
+    return err ? status : 0;
   }
 
   std::map<std::pair<unsigned, uint64_t>, std::vector<uint8_t>> flash_;

@@ -1527,7 +1527,7 @@ class Env {
     h.posted++;
     // Messages held back by a mask collapse into one pending bit
     if (h.ien) {
-      ref.msix.cqe(h.vector);
+      ref.msix.cqe(h.vector, aw_cycle);
       if (coalescing)
         msix_pending_cqe[h.vector]++;
       else if (msix_masked[h.vector] || !top->msix_en_i || top->msix_fmask_i)

@@ -118,6 +118,19 @@ class MsixRef {
     unsigned late = 0;        // messages with their AW handshake from S on
     bool release = false;     // the pending bit owes one message
     Entry at_release;
+    uint64_t release_at = 0;  // cycle of the unmask that owes the release
+    // Across a controller reset: the pending bit it must keep, whether it
+    // was masked at some point after the reset began, and the bit's range
+    bool held_at_stop = false;
+    bool masked_in_stop = false;
+    bool pba_must = false, pba_may = false;
+    bool spare = false;  // one release that may go out or not
+    // With unmasks_in_flight: messages that may instead have been merged
+    // into a release, and AW handshakes from cycle U of the last unmask
+    unsigned optional = 0;
+    bool merged_once = false;
+    uint64_t unmasked_at = 0;
+    unsigned since_unmask = 0;
   };
 
   Entry table[NUM_QUEUES];
@@ -127,6 +140,23 @@ class MsixRef {
   uint64_t pins_at = 0;     // cycle S of the last function mask or disable
   unsigned late_total = 0;  // messages of any vector from then on
   unsigned late_most = 0, late_total_most = 0;
+
+  // A controller reset or FLR builds no message from the cycle it begins
+  // until its clear. Only messages already handed to the host write queue
+  // still go out, and at most two of them can be there.
+  bool stopped = false;
+  uint64_t stop_at = 0;
+  unsigned after_stop = 0;
+
+  // A test that unmasks while CQEs are under way sets this. A CQE whose
+  // message was read out of the table before the unmask took effect is
+  // held and merged into the release, and one read out after it goes out
+  // on its own, and the ports do not show which. That covers the CQEs owed
+  // when the unmask is taken, and those already in the host write queue
+  // then, which have their AW before cycle U or among the first four AW
+  // handshakes from it. Each CQE gets at least one message, so at least one
+  // of them is owed and the others are optional.
+  bool unmasks_in_flight = false;
 
   bool deliverable(unsigned v) const { return enabled && !fmask && !table[v].masked; }
 
@@ -138,6 +168,95 @@ class MsixRef {
       vec[v].blocked_at = now;
     }
     late_total = 0;
+    stopped = false;
+    after_stop = 0;
+  }
+
+  // Controller reset or FLR beginning in cycle r
+  void stop(uint64_t r) {
+    stopped = true;
+    stop_at = r;
+    after_stop = 0;
+    for (auto& x : vec) {
+      x.held_at_stop = x.pending && !x.release;
+      x.masked_in_stop = x.blocked;
+    }
+  }
+
+  // The clear of a controller reset keeps the table, the masks and the PBA.
+  // A message that was read out of the table but not handed to the write
+  // queue when the reset began may have set its pending bit or may be lost,
+  // and a release under way may have cleared the bit or not. The bit is
+  // then known only to lie between pba_must and pba_may, and the first PBA
+  // read after the clear settles it (see learn). From the clear on, a
+  // vector that can signal sends the message its pending bit holds.
+  void controller_clear() {
+    stopped = false;
+    for (unsigned v = 0; v < NUM_QUEUES; v++) {
+      Vector& x = vec[v];
+      x.pba_must = x.held_at_stop;
+      x.pba_may = x.pba_must || x.release || (x.owed > 0 && (x.blocked || x.masked_in_stop));
+      x.owed = 0;
+      x.release = false;
+      x.spare = false;
+      x.pending = x.pba_must;
+      if (x.blocked) continue;
+      x.at_release = table[v];
+      x.release_at = 0;
+      x.release = x.pba_must;
+      x.spare = !x.pba_must && x.pba_may;
+    }
+  }
+
+  // PBA bit v as read after a controller clear. Returns what is wrong, or
+  // an empty string.
+  std::string learn(unsigned v, bool bit) {
+    Vector& x = vec[v];
+    char why[160] = "";
+    bool must = x.pba_must, may = x.pba_may;
+    // A release may be under way, and clears the bit before its AW
+    if (!x.blocked) {
+      must = false;
+      may = x.release || x.spare;
+    }
+    if (bit < must || bit > may)
+      std::snprintf(why, sizeof why, "PBA bit %u reads %u after the controller reset, expected %s", v, bit,
+                    must ? "1" : may ? "0 or 1" : "0");
+    if (x.blocked) {
+      x.pending = bit;
+    } else if (bit && x.spare) {
+      x.release = x.pending = true;
+      x.spare = false;
+    }
+    x.pba_must = x.pba_may = bit;
+    return why;
+  }
+
+  // Every message held back by a mask has set its pending bit, as a PBA
+  // read well after the last CQE has shown
+  void settle() {
+    for (auto& x : vec) {
+      if (x.blocked && x.owed) {
+        x.pending = true;
+        x.owed = 0;
+      }
+      x.optional = 0;
+      x.merged_once = false;
+    }
+  }
+
+  // Vectors that can signal and still owe a message, once the block has
+  // had time to send it. Returns what is wrong, or an empty string.
+  std::string owing() const {
+    for (unsigned v = 0; v < NUM_QUEUES; v++) {
+      const Vector& x = vec[v];
+      if (!deliverable(v) || (!x.owed && !x.release)) continue;
+      char why[160];
+      std::snprintf(why, sizeof why, "vector %u can signal and still owes %u messages for CQEs%s", v, x.owed,
+                    x.release ? " and one for its pending bit" : "");
+      return why;
+    }
+    return "";
   }
 
   // Table word w of vector v. A mask counts from cycle s, the first cycle
@@ -167,12 +286,33 @@ class MsixRef {
     for (unsigned v = 0; v < NUM_QUEUES; v++) update(v, s);
   }
 
-  void cqe(unsigned v) { vec[v].owed++; }
+  // A CQE on vector v with its AW handshake in cycle aw, after aw() has
+  // counted it
+  void cqe(unsigned v, uint64_t aw = 0) {
+    Vector& x = vec[v];
+    bool queued = !x.blocked && (aw < x.unmasked_at || x.since_unmask <= MSIX_LATE_HANDSHAKES);
+    if (unmasks_in_flight && queued && (x.release || x.merged_once)) {
+      x.optional++;
+      return;
+    }
+    if (unmasks_in_flight && queued) x.merged_once = true;
+    x.owed++;
+  }
+
+  // Cycle U of a Vector Control write that unmasked vector v
+  void unmasked(unsigned v, uint64_t u) {
+    Vector& x = vec[v];
+    if (x.blocked || u < x.unmasked_at) return;
+    x.unmasked_at = u;
+    x.since_unmask = 0;
+  }
 
   // Every host write, in AW order
   void aw(uint64_t cycle) {
-    for (auto& x : vec)
+    for (auto& x : vec) {
       if (x.blocked && cycle >= x.blocked_at) x.handshakes++;
+      if (!x.blocked && cycle >= x.unmasked_at) x.since_unmask++;
+    }
   }
 
   // PBA bit once every late message is out
@@ -186,6 +326,16 @@ class MsixRef {
     Vector& x = vec[v];
     char why[256] = "";
     Entry want = table[v];
+    if (stopped && aw >= stop_at) {
+      after_stop++;
+      if (after_stop > MSIX_LATE_MESSAGES)
+        std::snprintf(why, sizeof why, "message %u in all from cycle %llu, when the reset began, limit %u", after_stop,
+                      (unsigned long long)stop_at, MSIX_LATE_MESSAGES);
+      else if (!x.owed && x.release && x.release_at >= stop_at)
+        std::snprintf(why, sizeof why, "release of vector %u unmasked in cycle %llu, after the reset began in %llu", v,
+                      (unsigned long long)x.release_at, (unsigned long long)stop_at);
+      if (why[0]) return why;
+    }
     if (x.blocked && aw >= x.blocked_at) {
       x.late++;
       late_most = std::max(late_most, x.late);
@@ -218,6 +368,11 @@ class MsixRef {
       x.pending = false;
     } else if (x.owed) {
       x.owed--;
+    } else if (x.optional) {
+      x.optional--;
+    } else if (x.spare) {
+      want = x.at_release;
+      x.spare = false;
     } else {
       std::snprintf(why, sizeof why, "message of vector %u with no CQE before it", v);
     }
@@ -249,15 +404,26 @@ class MsixRef {
       x.at_block = table[v];
       x.handshakes = 0;
       x.late = 0;
+      if (stopped) x.masked_in_stop = true;
       return;
     }
     // The messages still owed were held back, and the pending bit sends one
-    // for all of them
-    x.pending = x.pending || x.owed > 0;
-    x.owed = 0;
+    // for all of them. During a reset the messages owed are left for the
+    // clear to judge.
+    if (unmasks_in_flight && !stopped) {
+      x.unmasked_at = s;
+      x.since_unmask = 0;
+      x.merged_once = x.owed > 0 && !x.pending;
+      x.optional += x.owed - (x.merged_once ? 1 : 0);
+      x.owed = x.merged_once ? 1 : 0;
+    } else if (!stopped) {
+      x.pending = x.pending || x.owed > 0;
+      x.owed = 0;
+    }
     if (x.pending) {
       x.release = true;
       x.at_release = table[v];
+      x.release_at = s;
     }
   }
 };

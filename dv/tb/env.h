@@ -1604,7 +1604,7 @@ class Env {
     h.posted++;
     // Messages held back by a mask collapse into one pending bit
     if (h.ien) {
-      ref.msix.cqe(h.vector);
+      ref.msix.cqe(h.vector, aw_cycle);
       if (coal_checks) {
         std::string off = ref.coal.cqe(h.vector, handed, aw_cycle);
         TB_CHECK(off.empty(), "MSI-X coalescing: %s", off.c_str());

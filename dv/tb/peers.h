@@ -217,6 +217,7 @@ class Backend {
   double bp = 0.0;
   bool hold_rsp = false;   // hold every response back, used to load the design
   bool hold_desc = false;  // descriptor ready low while set
+  bool desc_waits_rsp = false;  // descriptor ready low while a response waits to be taken
   std::function<bool(const BeDesc&)> hold_if;  // answers held back while true
   bool hold_cancel = false;                    // cancel ready low while set
   std::set<std::pair<unsigned, uint64_t>> media_err;
@@ -296,7 +297,7 @@ class Backend {
 
   void post_edge(uint64_t now) {
     Vtn_top* t = top;
-    ready_desc_ = !chance(bp) && !hold_desc;
+    ready_desc_ = !chance(bp) && !hold_desc && !(desc_waits_rsp && rsp_valid_);
     ready_cancel_ = !chance(bp) && !hold_cancel;
     t->be_desc_ready_i = ready_desc_;
     t->be_cancel_ready_i = ready_cancel_;

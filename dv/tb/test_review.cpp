@@ -258,4 +258,24 @@ TB_TEST(review_drain_round_robin) {
   co_await env.drain();
 }
 
+// Mixed reads and writes against a back end that takes no descriptor while
+// one of its responses waits. A read response needs a dgo, and a write chunk's
+// data event needs the descriptor port, so every command must still complete.
+TB_TEST(review_desc_waits_rsp) {
+  if (!co_await bringup(env, 2, 64)) co_return;
+  env.be.desc_waits_rsp = true;
+  env.be.lat_min = 5;
+  env.be.lat_max = 40;
+  Traffic t;
+  t.queues = {1, 2};
+  t.depth = 32;
+  t.count = 400;
+  t.min_blocks = 8;
+  t.max_blocks = 64;
+  t.random_offset = true;
+  auto tr = start_traffic(env, t);
+  co_await until([tr = tr.get()] { return tr->done == tr->count; });
+  co_await env.drain();
+}
+
 }  // namespace tb

@@ -130,6 +130,9 @@ struct Bench {
   bool stopped = false;
   unsigned aw_after_stop = 0, hwr_after_stop = 0, hrd_after_stop = 0;
   bool stall_hwr = false;
+  bool hold_devt = false;
+  bool dgo_at_once = false;  // every dgo must be taken in its first cycle
+  uint64_t dgos_held = 0;
 
   // A valid the unit raises stays up with its payload until taken
   struct Held {
@@ -642,7 +645,7 @@ struct Bench {
     drive_hrdb();
     drive_b();
     drive_r();
-    dut->devt_ready_i = ready();
+    dut->devt_ready_i = !hold_devt && ready();
     dut->hrd_ready_i = ready();
     dut->hwr_ready_i = !stall_hwr && ready();
     dut->hwrb_ready_i = ready();
@@ -655,6 +658,8 @@ struct Bench {
 
     bool dmac_fire = dut->dmac_valid_i && dut->dmac_ready_o;
     bool dgo_fire = dut->dgo_valid_i && dut->dgo_ready_o;
+    if (dgo_at_once) CHECK(run, !dut->dgo_valid_i || dut->dgo_ready_o, "dgo for slot %u held back", dut->dgo_i);
+    if (hold_devt && dgo_fire) dgos_held++;
     bool devt_fire = dut->devt_valid_o && dut->devt_ready_i;
     uint32_t devt = dut->devt_o;
     bool hrd_fire = dut->hrd_valid_o && dut->hrd_ready_i;
@@ -963,6 +968,24 @@ static void test_c2h_rate(Bench& b, unsigned offset) {
   b.run_until_done(b.run.cycle + 100000);
 }
 
+// Events held back for 20,000 cycles while 4 KiB reads keep coming. tn_cmd's
+// read responses wait for dgo, so every dgo must still be taken at once.
+static void test_dgo_under_event_hold(Bench& b) {
+  b.fw_percent = 0;
+  b.min_len = 4096;
+  b.h2c_percent = 0;
+  b.max_go_delay = 200;
+  b.dgo_at_once = true;
+  b.hold_devt = true;
+  b.run.watchdog = 25000;
+  b.to_send = 100;
+  b.run_for(20000);
+  b.run.note("%llu dgos taken while events were held", (unsigned long long)b.dgos_held);
+  CHECK(b.run, b.dgos_held >= 50, "only %llu dgos while events were held", (unsigned long long)b.dgos_held);
+  b.hold_devt = false;
+  b.run_until_done(b.run.cycle + 100000);
+}
+
 // Host beats taken per cycle for 4 KiB writes, with the host interleaving beats of every read
 static void test_h2c_rate(Bench& b, unsigned offset) {
   b.fw_percent = 0;
@@ -1009,6 +1032,8 @@ int main(int argc, char** argv) {
     test_c2h_rate(b, 0);
   } else if (t == "c2h_rate_offset") {
     test_c2h_rate(b, 4);
+  } else if (t == "dgo_under_event_hold") {
+    test_dgo_under_event_hold(b);
   } else if (t == "hard_reset") {
     test_hard_reset(b);
   } else if (t == "stop") {

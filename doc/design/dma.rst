@@ -17,7 +17,7 @@ the end of that page. Both directions rotate bytes between host lanes and
 buffer lanes by ``(buffer address - host address) mod 32``, with a single
 32-byte rotator per direction.
 
-The RTL is ``tn_dma`` (intake, descriptor RAM, event merge),
+The RTL is ``tn_dma`` (intake, descriptor RAM, ``dgo`` queue, event merge),
 ``tn_dma_h2c`` with its slot writer ``tn_dma_h2c_wr``, and ``tn_dma_c2h``,
 whose beat FIFO is a ``tn_ram_fifo`` without the bypass.
 
@@ -110,6 +110,14 @@ beats still owed to tn_hif. A chunk whose last burst is dropped sends its
 waits until every burst ahead of it has left the realigner and the ready
 queue, so events stay in chunk order.
 
+Every ``dgo`` is taken in the cycle it is valid, into a queue (``tn_fifo``)
+with room for one move per slot, and the planner takes moves from it in
+``dgo`` order. A ``dgo`` that waited for the planner would hold a back-end
+read response in tn_cmd. The planner can wait for our event path, and there a
+write chunk's event waits in tn_cmd for the descriptor port. A back end that
+takes no descriptor while one of its responses waits would then stop the
+block (``review_desc_waits_rsp``).
+
 Because the planner moves to the next chunk as soon as the last burst of the
 previous one is planned, the buffer reads of one chunk overlap the host
 writes of the one before, and several chunks can be in the pipeline at once.
@@ -138,11 +146,12 @@ Power
 ^^^^^
 
 ``busy_o`` is high while tn_dma presents a valid, holds a beat in a
-pipeline stage, plans a chunk that can make progress or has a chunk ready
-to report. A chunk waiting for host data or B responses is not busy. A 4 KiB
-c2h chunk keeps the unit busy for about 150 cycles. ``idle_o`` is high when
-no chunk is being moved and no host read or buffer transfer is outstanding.
-Descriptors waiting for ``dgo`` do not count, because tn_cmd tracks them.
+pipeline stage, holds a queued move, plans a chunk that can make progress or
+has a chunk ready to report. A chunk waiting for host data or B responses is
+not busy. A 4 KiB c2h chunk keeps the unit busy for about 150 cycles.
+``idle_o`` is high when no chunk is being moved and no host read or buffer
+transfer is outstanding. Descriptors waiting for ``dgo`` do not count,
+because tn_cmd tracks them.
 
 The buffer B and R readies are low while ``rst_ni`` holds us in reset and
 rise on the first clock after it, from a flag that keeps ``busy_o`` high

@@ -119,8 +119,34 @@ module tn_dma
   logic  c2h_ready;
   logic  go_take;
 
-  assign dgo_ready_o = !go_valid_q || c2h_ready;
-  assign go_take = dgo_valid_i && dgo_ready_o;
+  // Moves waiting for the planner
+  // Every dgo is taken at once, into a queue with room for one move per slot.
+  // A dgo held back by the planner would hold a back-end read response in
+  // tn_cmd, and a back end that takes no descriptor while a response waits
+  // would then never take the write descriptor that frees our event path.
+  localparam int unsigned GO_COUNT_W = $clog2(NUM_SLOTS + 1);
+
+  logic go_queue_valid;
+  slot_t go_queue_slot;
+  logic [GO_COUNT_W-1:0] go_queue_count;
+
+  tn_fifo #(
+      .WIDTH($bits(slot_t)),
+      .DEPTH(NUM_SLOTS)
+  ) u_go_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clr_i      (clr_i),
+      .in_valid_i (dgo_valid_i),
+      .in_ready_o (dgo_ready_o),
+      .in_data_i  (dgo_i),
+      .out_valid_o(go_queue_valid),
+      .out_ready_i(go_take),
+      .out_data_o (go_queue_slot),
+      .count_o    (go_queue_count)
+  );
+
+  assign go_take = go_queue_valid && (!go_valid_q || c2h_ready);
 
   tn_ram_1r1w #(
       .DEPTH(NUM_SLOTS),
@@ -133,7 +159,7 @@ module tn_dma
       .waddr_i(dmac_i.slot[$clog2(NUM_SLOTS)-1:0]),
       .wdata_i(desc_in),
       .re_i   (go_take && !ret_i),
-      .raddr_i(dgo_i[$clog2(NUM_SLOTS)-1:0]),
+      .raddr_i(go_queue_slot[$clog2(NUM_SLOTS)-1:0]),
       .rdata_o(desc_out)
   );
 
@@ -151,7 +177,7 @@ module tn_dma
 
   always_ff @(posedge clk_i) begin
     if (go_take) begin
-      go_slot_q <= dgo_i;
+      go_slot_q <= go_queue_slot;
     end
   end
 
@@ -285,8 +311,8 @@ module tn_dma
   // ------------------------------------------------------------------
   // Status
   // ------------------------------------------------------------------
-  assign busy_o = !run_q || h2c_busy || c2h_busy || go_valid_q || devt_valid_o;
-  assign idle_o = h2c_idle && c2h_idle && !go_valid_q && (evt_count == '0);
+  assign busy_o = !run_q || h2c_busy || c2h_busy || go_queue_valid || go_valid_q || devt_valid_o;
+  assign idle_o = h2c_idle && c2h_idle && (go_queue_count == '0) && !go_valid_q && (evt_count == '0);
 
   // ------------------------------------------------------------------
   // Checks
@@ -295,6 +321,7 @@ module tn_dma
   `TN_ASSERT_KNOWN_IF(DmacKnown, dmac_valid_i, dmac_i, clk_i, rst_ni)
   `TN_ASSERT_IMPL(DmacSlotInRange, dmac_valid_i, int'(dmac_i.slot) < int'(NUM_SLOTS), clk_i, rst_ni)
   `TN_ASSERT_IMPL(DgoSlotInRange, dgo_valid_i, int'(dgo_i) < int'(NUM_SLOTS), clk_i, rst_ni)
+  `TN_ASSERT_IMPL(DgoQueueHasRoom, dgo_valid_i, dgo_ready_o, clk_i, rst_ni)
   `TN_ASSERT_IMPL(DmacChunkFits, dmac_valid_i,
                   14'(dmac_i.seg0.len) + 14'(dmac_i.seg1.len) <= 14'(PAGE_BYTES), clk_i, rst_ni)
 

@@ -60,7 +60,10 @@ dmac       cmd, dma     dma_chunk_t   A chunk with its slot, buffer address
                                       and host segments. h2c = host to
                                       buffer.
 dgo        cmd, dma     slot_t        Start the buffer to host move of a c2h
-                                      chunk.
+                                      chunk. tn_dma takes it in the cycle it
+                                      is valid (one queued move per slot),
+                                      so a back-end response never waits
+                                      for the data mover.
 devt       dma, cmd     dma_evt_t     h2c: the slot is filled (all buffer
                                       writes answered, all host reads
                                       returned). c2h: the last host burst is

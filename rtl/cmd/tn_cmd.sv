@@ -700,7 +700,8 @@ module tn_cmd
   `TN_ASSERT(CmdOneDispatchHit, !(disp_hit_valid && direct_hit_valid), clk_i, rst_ni)
   `TN_ASSERT_IMPL(CmdBeRspExpected, be_rsp_valid_i, be_out_q != '0, clk_i, rst_ni)
   `TN_ASSERT_IMPL(CmdDevtExpected, devt_valid_i, dma_out_q != '0, clk_i, rst_ni)
-  `TN_ASSERT(CmdBeOutInRange, be_out_q <= (TAG_W + 1)'(NUM_TAGS), clk_i, rst_ni)
+  // One descriptor per slot, plus one per Flush or Write Zeroes
+  `TN_ASSERT(CmdBeOutInRange, 32'(be_out_q) <= NUM_SLOTS + NUM_IO_TAGS, clk_i, rst_ni)
   `TN_ASSERT(CmdDmaOutInRange, 32'(dma_out_q) <= NUM_SLOTS, clk_i, rst_ni)
   `TN_ASSERT_IMPL(CmdSqeTagInRange, sqe_valid_i, 32'(sqe_i.tag) < NUM_TAGS, clk_i, rst_ni)
   `TN_ASSERT(CmdOneCtxRead, !(sqe_rd_start && prep_re), clk_i, rst_ni)

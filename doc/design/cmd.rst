@@ -288,8 +288,10 @@ Requested once the last answer is counted.
 Dispatch stop
 ^^^^^^^^^^^^^
 
-With ``dispatch_en_i`` low no chunk, descriptor, PRP request or ``dgo`` is
-started. Responses are still taken. The descriptor port mux shows only a
+With ``dispatch_en_i`` low no chunk, descriptor or ``dgo`` is started, and
+no job is taken from the dispatch queue. A PRP request already in the
+output register of tn_cmd_prep is still shown to tn_prp, which starts no
+host read after the stop. Responses are still taken. The descriptor port mux shows only a
 descriptor that it was already showing (``desc_locked_q``). Descriptors
 still held in the sequencer, the direct path or the response stage are taken
 from them and dropped, because the back end must see nothing after the stop

@@ -6,6 +6,7 @@
 
 #include "Vtn_top.h"
 #include "ref.h"
+#include "rules.h"
 #include "verilated.h"
 #include "verilated_syms.h"
 
@@ -127,6 +128,7 @@ class Env {
   AxilMaster bar;
   ApbMaster apb;
   QChan qc;
+  PortRules rules;
   Ref ref;
   HostSq sq[NUM_QUEUES];
   HostCq cq[NUM_QUEUES];
@@ -146,7 +148,7 @@ class Env {
   uint64_t msix_pending_cqe[NUM_QUEUES]{};  // messages owed, one per CQE
   bool msix_held[NUM_QUEUES]{};             // one message owed from a mask
   uint64_t msix_count[NUM_QUEUES]{};
-  bool check_reset_ports = false;  // port levels checked while rst_ni is low
+  bool check_reset_ports = true;  // port levels checked while rst_ni is low
   uint64_t reset_cycles_checked = 0;
   bool strict_msix = true;           // one message per CQE, with coalescing off
   bool coalescing = false;           // a message covers every CQE of its vector before it
@@ -219,15 +221,23 @@ class Env {
         bar(top),
         apb(top),
         qc(top),
+        rules(top, &qc),
         ref(ns),
         name(n) {
-    // Set here because main runs the first reset before the test body starts
-    check_reset_ports = n == "reset_ports_quiet";
     for (auto& m : msix_masked) m = true;
     for (unsigned v = 0; v < NUM_QUEUES; v++) msix_data[v] = 0x1000 + v;
     ref.media_err = &be.media_err;
     be.slot_base = SLOT_BASE;
     host.is_data_addr = [](uint64_t a) { return a >= DATA_REGION && a < DATA_REGION + REGION_SIZE; };
+    rules.data_write = host.is_data_addr;
+    rules.read_client = [](uint64_t a) {
+      if (a >= SQ_REGION && a < SQ_REGION + REGION_SIZE) return (int)RC_SQF;
+      if (a >= LIST_REGION && a < LIST_REGION + REGION_SIZE) return (int)RC_PRP;
+      return (int)RC_DMA;
+    };
+    rules.slot_base = SLOT_BASE;
+    rules.vectors = NUM_QUEUES;
+    rules.admin_tags = RefMailbox::ADMIN_TAGS;
     host.on_ar = [this](const HostRead& r) { on_host_ar(r); };
     host.on_rdone = [this](const HostRead& r) { on_host_rdone(r); };
     host.on_write = [this](const HostWrite& w) { on_host_write(w); };
@@ -315,7 +325,9 @@ class Env {
     if (check_reset_ports && in_reset && !top->rst_ni && now > 0) check_reset_outputs();
     if (!in_reset) qc.step(now);
     bool stopped = qc.clock_stopped();
+    if (!in_reset) rules.step(now, !stopped);
     check_stale_buffer();
+    if (!in_reset && !stopped) check_cancel_one();
     // With the instance clock stopped no transfer can complete, but the
     // peers keep their own clocks and go on driving their valids
     if (!in_reset && !stopped) {
@@ -383,6 +395,8 @@ class Env {
     top->rst_ni = 1;
     in_reset = false;
     reset_end_ = now;
+    rules.reset(now);
+    qc.reset_done(now);
   }
 
   // Drop everything the host had in flight after a reset of the controller
@@ -407,6 +421,7 @@ class Env {
     fw_epoch++;
     held_tags.clear();
     tag_cmd_.clear();
+    cancelled_.clear();
     page_owner_.clear();
     read_slot_owner.clear();
     xfer_requested = xfer_done.size();
@@ -1193,6 +1208,14 @@ class Env {
     }
   }
 
+  // A cancel-one covers every read descriptor of its command, and the
+  // command completes only after the cancel has been taken
+  void check_cancel_one() {
+    if (!top->be_cancel_valid_o || !top->be_cancel_ready_i || ((top->be_cancel_o >> 10) & 1)) return;
+    auto it = tag_cmd_.find(top->be_cancel_o & 1023);
+    if (it != tag_cmd_.end() && !it->second->done) cancelled_[it->first] = it->second;
+  }
+
   // Nothing may touch the buffer range of requests that must be refused
   void check_stale_buffer() {
     auto stale = [](uint64_t a) { return a >= FW_STALE && a < FW_STALE + FW_STALE_SIZE; };
@@ -1345,6 +1368,9 @@ class Env {
     }
     c->descs++;
     tag_cmd_[d.tag] = c;
+    auto cancelled = cancelled_.find(d.tag);
+    if (cancelled != cancelled_.end() && cancelled->second == c && d.op == BE_READ)
+      fail("read descriptor of tag %u chunk %u after its cancel-one was taken", d.tag, d.chunk);
     unsigned opc = c->opcode();
     unsigned want_op = opc == 0x02   ? BE_READ
                        : opc == 0x01 ? BE_WRITE
@@ -1428,7 +1454,8 @@ class Env {
                  " after msix_fmask_i rose or msix_en_i fell",
                  v, w.aw_cycle, rank, s);
       }
-      TB_CHECK(bytes.size() == 4 && (a0 & 3) == 0, "MSI-X write of %zu bytes", bytes.size());
+      TB_CHECK(bytes.size() == 4 && (a0 & 3) == 0 && w.len == 0, "MSI-X write of %zu bytes in %u beats", bytes.size(),
+               w.len + 1);
       uint32_t data = host.mem.rd32(a0);
       auto ready = [this](uint64_t from, uint64_t to) { return awready_through(from, to); };
       std::string wrong = ref.msix.message(v, w.aw_cycle, a0, data, ready);
@@ -1462,7 +1489,10 @@ class Env {
     int q = cq_of_addr(a0);
     if (q >= 0) {
       TB_CHECK(!quiet, "CQE written after the reset started");
-      TB_CHECK(bytes.size() % 16 == 0 && (a0 & 15) == 0, "CQ %d write of %zu bytes at %" PRIx64, q, bytes.size(), a0);
+      // One CQE per write, a single beat with the strobes of its own half
+      TB_CHECK(bytes.size() == 16 && (a0 & 15) == 0 && w.len == 0, "CQ %d write of %zu bytes in %u beats at %" PRIx64,
+               q, bytes.size(), w.len + 1, a0);
+      TB_CHECK(host.mem.rd32(a0 + 4) == 0, "CQ %d entry at %" PRIx64 " has DW1 %08x", q, a0, host.mem.rd32(a0 + 4));
       for (size_t e = 0; e + 16 <= bytes.size(); e += 16) on_cqe(q, bytes[e].first, w.aw_cycle);
       return;
     }
@@ -1594,6 +1624,10 @@ class Env {
     }
     for (auto it = tag_cmd_.begin(); it != tag_cmd_.end();) {
       if (it->second == c) {
+        unsigned tag = it->first;
+        if (top->be_cancel_valid_o && !((top->be_cancel_o >> 10) & 1) && (top->be_cancel_o & 1023) == tag)
+          fail("SQ %u CID %u completed while its cancel-one of tag %u was still waiting", sqid, cid, tag);
+        cancelled_.erase(tag);
         auto r = rsp_cycle_.find(it->first);
         if (r != rsp_cycle_.end() && (c->opcode() == 0x01 || c->opcode() == 0x00 || c->opcode() == 0x08))
           cpl_latency.push_back(aw_cycle - r->second);
@@ -1672,6 +1706,7 @@ class Env {
   std::set<uint64_t> used_pages_;
   std::map<uint64_t, CmdP> page_owner_;
   std::map<unsigned, CmdP> tag_cmd_;
+  std::map<unsigned, CmdP> cancelled_;  // cancel-ones taken, by tag
   std::map<unsigned, uint64_t> rsp_cycle_;
   std::map<const Cmd*, uint64_t> data_bytes_;
   unsigned abort_free_ = 0xf;

@@ -65,6 +65,7 @@ int main(int argc, char** argv) {
     for (int i = 0; i < 20 && !log().failed; i++) env.cycle();
     std::printf("FIGURE cycles %" PRIu64 "\n", env.now);
     env.print_duty();
+    env.rules.print();
     sched().clear();
   }
 

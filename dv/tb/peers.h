@@ -39,9 +39,11 @@ class BufAxi {
   void pre_edge(uint64_t now) {
     Vtn_top* t = top;
     ar_hold_.step(t->m_buf_arvalid_o, ready_ar_,
-                  std::make_tuple((uint64_t)t->m_buf_arid_o, (uint64_t)t->m_buf_araddr_o, (uint64_t)t->m_buf_arlen_o));
+                  std::make_tuple((uint64_t)t->m_buf_arid_o, (uint64_t)t->m_buf_araddr_o, (uint64_t)t->m_buf_arlen_o,
+                                  (uint64_t)t->m_buf_arsize_o, (uint64_t)t->m_buf_arburst_o));
     aw_hold_.step(t->m_buf_awvalid_o, ready_aw_,
-                  std::make_tuple((uint64_t)t->m_buf_awid_o, (uint64_t)t->m_buf_awaddr_o, (uint64_t)t->m_buf_awlen_o));
+                  std::make_tuple((uint64_t)t->m_buf_awid_o, (uint64_t)t->m_buf_awaddr_o, (uint64_t)t->m_buf_awlen_o,
+                                  (uint64_t)t->m_buf_awsize_o, (uint64_t)t->m_buf_awburst_o));
     Beat wd = beat_of(t->m_buf_wdata_o);
     w_hold_.step(t->m_buf_wvalid_o, ready_w_,
                  std::make_tuple(wd, (uint64_t)t->m_buf_wstrb_o, (uint64_t)t->m_buf_wlast_o));
@@ -176,7 +178,7 @@ class BufAxi {
   bool r_valid_ = false, r_last_ = false, b_valid_ = false;
   unsigned r_id_ = 0, r_resp_ = 0, b_id_ = 0, b_resp_ = 0;
   Beat r_beat_{};
-  HoldCheck<std::tuple<uint64_t, uint64_t, uint64_t>> ar_hold_{"buffer AR"}, aw_hold_{"buffer AW"};
+  HoldCheck<std::tuple<uint64_t, uint64_t, uint64_t, uint64_t, uint64_t>> ar_hold_{"buffer AR"}, aw_hold_{"buffer AW"};
   HoldCheck<std::tuple<Beat, uint64_t, uint64_t>> w_hold_{"buffer W"};
 };
 
@@ -618,6 +620,13 @@ class QChan {
     wake_count_ = 0;
   }
 
+  // rst_ni rose before the edge of cycle now. With qreqn_i high the first
+  // Q_RUN cycle is six edges later.
+  void reset_done(uint64_t now) {
+    exit_from_ = now;
+    exit_edges_ = 6;
+  }
+
   // Runs every cycle, with or without the clock
   void step(uint64_t now) {
     Vtn_top* t = top;
@@ -633,6 +642,20 @@ class QChan {
       case RUN:
         break;
       case REQUEST:
+        // The synchronizer and one cycle in Q_REQUEST put the answer four
+        // cycles after qreqn_i fell
+        if (!t->qreqn_i && now < fall_at + 4)
+          TB_CHECK(t->qacceptn_o && !t->qdeny_o, "Q-channel answer %llu cycles after qreqn_i fell",
+                   (unsigned long long)(now - fall_at));
+        if (!t->qreqn_i && now == fall_at + 4)
+          TB_CHECK(!t->qacceptn_o || t->qdeny_o, "no Q-channel answer 4 cycles after qreqn_i fell");
+        // It accepts only with aspm_idle_o high and no register access or
+        // FLR in the Q_REQUEST cycle
+        if (!t->qreqn_i && now == fall_at + 3)
+          may_accept_ = t->aspm_idle_o && !t->s_axil_awvalid_i && !t->s_axil_arvalid_i && !t->apb_psel_i &&
+                        !t->flr_req_i;
+        if (!t->qreqn_i && now == fall_at + 4 && !t->qacceptn_o)
+          TB_CHECK(may_accept_, "Q-channel accepted with aspm_idle_o low or an access in the Q_REQUEST cycle");
         if (!t->qacceptn_o) {
           state = STOPPED;
           accepts++;
@@ -642,6 +665,8 @@ class QChan {
         }
         break;
       case STOPPED:
+        TB_CHECK(!t->qacceptn_o && !t->qdeny_o, "Q-channel qacceptn_o %u qdeny_o %u in Q_STOPPED", t->qacceptn_o,
+                 t->qdeny_o);
         if (t->qactive_o && wake_count_ == 0) {
           wake_count_ = 1;
           wake_seen = now;
@@ -652,23 +677,55 @@ class QChan {
         }
         break;
       case EXIT:
+        if (now < exit_from_ + exit_edges_)
+          TB_CHECK(!t->qacceptn_o, "Q-channel back in Q_RUN %llu cycles after qreqn_i rose, before %u",
+                   (unsigned long long)(now - exit_from_), exit_edges_);
+        if (now == exit_from_ + exit_edges_)
+          TB_CHECK(t->qacceptn_o, "Q-channel not in Q_RUN %u cycles after qreqn_i rose", exit_edges_);
         if (t->qacceptn_o) {
           state = RUN;
           run_again = now;
         }
         break;
       case DENIED:
-        if (!t->qdeny_o) state = RUN;
+        // The deny holds until the device has seen qreqn_i high
+        TB_CHECK(t->qacceptn_o, "Q-channel accept while denied");
+        if (!t->qdeny_o) {
+          TB_CHECK(now > rise_at + 2, "Q-channel deny fell %llu cycles after qreqn_i rose",
+                   (unsigned long long)(now - rise_at));
+          state = RUN;
+        } else {
+          TB_CHECK(now <= rise_at + DENY_FALL, "Q-channel deny still high %llu cycles after qreqn_i rose",
+                   (unsigned long long)(now - rise_at));
+        }
         break;
       case HELD:
         TB_CHECK(!t->qacceptn_o, "Q-channel accept high while stopped after reset");
         break;
     }
-    t->qreqn_i = !requesting();
+    bool level = !requesting();
+    if (level != (bool)t->qreqn_i) {
+      (level ? rise_at : fall_at) = now;
+      if (level && state == EXIT) {
+        exit_from_ = now;
+        exit_edges_ = 4;
+      }
+    }
+    t->qreqn_i = level;
   }
+
+  // Cycles in which qreqn_i last fell and rose, driven before that cycle's
+  // edge
+  uint64_t fall_at = 0, rise_at = 0;
+  // The testbench's own bound for the fall of a deny, which the
+  // specification leaves open
+  static constexpr uint64_t DENY_FALL = 16;
 
  private:
   unsigned wake_count_ = 0;
+  uint64_t exit_from_ = 0;
+  unsigned exit_edges_ = 4;
+  bool may_accept_ = false;
 };
 
 }  // namespace tb

@@ -140,6 +140,82 @@ TB_TEST(flr_mid_traffic) {
   co_await env.drain();
 }
 
+// A controller reset and an FLR while AWREADY is held low and host data
+// writes wait inside the block. The data writes taken from the cycle the
+// reset began are counted by the port rules, so this only sets the scene.
+TB_TEST(reset_write_queue) {
+  for (bool flr : {false, true}) {
+    const char* what = flr ? "FLR" : "CC.EN";
+    if (!co_await bringup(env, 2, 64)) co_return;
+    Traffic t;
+    t.queues = {1, 2};
+    t.depth = 24;
+    t.count = 100000;
+    t.min_blocks = 32;
+    t.max_blocks = 64;
+    t.write_share = 0.0;
+    auto tr = start_traffic(env, t);
+    co_await cycles(urand(3000, 5000));
+
+    // Hold AWREADY with a data write on the port
+    co_await until([&env] { return env.top->m_host_awvalid_o && env.host.is_data_addr(env.top->m_host_awaddr_o); });
+    env.host.hold_aw = true;
+    co_await cycles(urand(50, 300));
+    tr->stop = true;
+    loosen_outstanding(env);
+
+    uint64_t begin = 0, taken = 0;
+    bool seen = false, data_waiting = false;
+    if (flr) {
+      env.top->flr_req_i = 1;
+      begin = env.now + 1;
+    } else {
+      uint32_t cc = co_await env.bar.read(R_CC);
+      auto op = env.bar.post(R_CC, cc & ~1u);
+      co_await until([op = op.get()] { return op->b_valid != 0; });
+      begin = op->b_valid;
+    }
+    // AWREADY is still held here, so the write waiting now was waiting when
+    // the reset began
+    env.each_cycle = [&env, begin, &taken, &seen, &data_waiting] {
+      Vtn_top* top = env.top;
+      bool data = top->m_host_awvalid_o && env.host.is_data_addr(top->m_host_awaddr_o);
+      if (!seen && env.now >= begin) {
+        seen = true;
+        data_waiting = data;
+      }
+      if (env.now >= begin && data && top->m_host_awready_i) taken++;
+    };
+    co_await cycles(urand(20, 200));
+    TB_CHECK(data_waiting, "%s: no host data write waiting on AW when the reset began", what);
+    env.host.hold_aw = false;
+
+    uint64_t quiet = env.evt_count[EV_RESET_QUIET];
+    co_await until([&env, quiet] { return env.evt_count[EV_RESET_QUIET] > quiet; });
+    env.each_cycle = nullptr;
+    std::printf("FIGURE %s host data writes taken from the cycle the reset began: %llu\n", what,
+                (unsigned long long)taken);
+    if (flr) {
+      co_await until([&env] { return env.top->flr_done_o; });
+      env.forget_controller_state(true);
+      env.top->flr_req_i = 0;
+      co_await until([&env] { return !env.top->flr_done_o; });
+    } else {
+      co_await until([&env] { return env.be.idle() && env.host.idle(); });
+      for (;;) {
+        uint32_t csts = co_await env.bar.read(R_CSTS);
+        if (!(csts & 1)) break;
+      }
+      env.forget_controller_state(false);
+    }
+    co_await until([&env] { return env.be.idle() && env.host.idle(); });
+    if (log().failed) co_return;
+  }
+  if (!co_await bringup(env, 2, 64)) co_return;
+  co_await more_traffic(env, 2);
+  co_await env.drain();
+}
+
 // Cycles of the first cancel-all and of each descriptor the back end takes
 struct CancelWatch {
   uint64_t cancel_all = 0;

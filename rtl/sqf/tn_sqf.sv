@@ -2,9 +2,11 @@
 //
 // A grant takes a free fetch table entry and asks the SQ pipeline to reserve
 // up to the granted count, clipped by the tags left in the SQ's pool. The
-// reply becomes one host read of 64 bytes per entry, and every SQE that
-// arrives takes a tag and goes to tn_cmd. A fetch is reported done only once
-// it and every older fetch of the same SQ have fully arrived.
+// reply becomes one host read of 64 bytes per entry, whose beats we keep in
+// the entry's rows of the SQE buffer. Once the last beat has arrived without
+// error, the entries are read out in order, take their tags and go to tn_cmd,
+// and a failed read gives its tags back instead. A fetch is reported done only
+// once it and every older fetch of the same SQ have fully arrived.
 module tn_sqf
   import tn_pkg::*;
 (
@@ -65,11 +67,15 @@ module tn_sqf
   localparam int unsigned BEAT_W = 4;
   localparam int unsigned HALF_W = DATA_W;
   localparam int unsigned SQE_DEPTH = 2;
+  localparam int unsigned ROWS = ENTRIES * MAX_FETCH;
+  localparam int unsigned INDEX_W = $clog2(MAX_FETCH);
   localparam int unsigned POOL_ADMIN = 0;
   localparam int unsigned POOL_IO = 1;
 
   typedef logic [3:0] count_t;
   typedef logic [AVAIL_W-1:0] avail_t;
+  typedef logic [INDEX_W-1:0] index_t;
+  typedef logic [$clog2(ROWS)-1:0] row_t;
 
   // ------------------------------------------------------------------
   // Fetch table
@@ -78,6 +84,7 @@ module tn_sqf
   logic [ENTRIES-1:0] listed_q;
   logic [ENTRIES-1:0] arrived_q;
   logic [ENTRIES-1:0] error_q;
+  logic [ENTRIES-1:0] held_q;
   qid_t [ENTRIES-1:0] qid_q;
   qid_t [ENTRIES-1:0] cqid_q;
   count_t [ENTRIES-1:0] count_q;
@@ -214,68 +221,147 @@ module tn_sqf
   // ------------------------------------------------------------------
   // Read data
   // ------------------------------------------------------------------
-  // Each SQE is two beats. The first half waits in a RAM by fetch index and
-  // is read back when the second half arrives.
-  logic beat_accept;
+  // Each fetch entry owns eight SQE rows, with the first halves in one RAM
+  // and the second halves in the other, so a whole SQE reads out at once.
+  logic  beat_accept;
   fidx_t beat_fidx;
-  logic beat_odd;
-  logic beat_bad;
-  logic [1:0] sqe_count;
-  logic b1_valid_q, b1_drop_q;
-  data_t b1_data_q;
-  qid_t b1_sqid_q, b1_cqid_q;
-  data_t half_rdata;
+  logic  beat_odd;
+  logic  beat_bad;
+  logic  beat_failed;
+  row_t  beat_row;
+  logic  read_good;
+  logic  read_failed;
   logic  err_pulse_q;
 
-  assign hrdb_ready_o = (32'(sqe_count) + 32'(b1_valid_q)) < SQE_DEPTH;
+  assign hrdb_ready_o = !ret_i;
   assign beat_accept = hrdb_valid_i && hrdb_ready_o;
   assign beat_fidx = fidx_t'(hrdb_i.ctx);
   assign beat_odd = beat_q[beat_fidx][0];
   assign beat_bad = (hrdb_i.resp != HRESP_OK);
+  assign beat_failed = beat_bad || error_q[beat_fidx];
+  assign beat_row = {beat_fidx, index_t'(beat_q[beat_fidx] >> 1)};
+  assign read_good = beat_accept && hrdb_i.last && !beat_failed;
+  assign read_failed = beat_accept && hrdb_i.last && beat_failed;
+
+  logic row_read;
+  row_t row_addr;
+  data_t low_rdata, high_rdata;
 
   tn_ram_1r1w #(
-      .DEPTH(ENTRIES),
+      .DEPTH(ROWS),
       .WIDTH(HALF_W)
-  ) u_half_ram (
+  ) u_low_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .ret_i  (ret_i),
       .we_i   (beat_accept && !beat_odd),
-      .waddr_i(beat_fidx),
+      .waddr_i(beat_row),
       .wdata_i(hrdb_i.data),
-      .re_i   (beat_accept && beat_odd),
-      .raddr_i(beat_fidx),
-      .rdata_o(half_rdata)
+      .re_i   (row_read),
+      .raddr_i(row_addr),
+      .rdata_o(low_rdata)
+  );
+
+  tn_ram_1r1w #(
+      .DEPTH(ROWS),
+      .WIDTH(HALF_W)
+  ) u_high_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .ret_i  (ret_i),
+      .we_i   (beat_accept && beat_odd),
+      .waddr_i(beat_row),
+      .wdata_i(hrdb_i.data),
+      .re_i   (row_read),
+      .raddr_i(row_addr),
+      .rdata_o(high_rdata)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      b1_valid_q  <= 1'b0;
       err_pulse_q <= 1'b0;
     end else if (clr_i) begin
-      b1_valid_q  <= 1'b0;
       err_pulse_q <= 1'b0;
     end else begin
-      b1_valid_q  <= beat_accept && beat_odd;
       err_pulse_q <= beat_accept && beat_bad && !error_q[beat_fidx];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (beat_accept && beat_odd) begin
-      b1_data_q <= hrdb_i.data;
-      b1_drop_q <= beat_bad || error_q[beat_fidx];
-      b1_sqid_q <= qid_q[beat_fidx];
-      b1_cqid_q <= cqid_q[beat_fidx];
     end
   end
 
   assign evt_sqe_rd_err_o = err_pulse_q;
 
   // ------------------------------------------------------------------
+  // Read-out of arrived fetches
+  // ------------------------------------------------------------------
+  // Fetches whose last beat arrived without error wait here in arrival
+  // order. The head is read out one row at a time and popped with its last
+  // row.
+  logic ready_room;
+  logic ready_valid;
+  fidx_t ready_fidx;
+  logic [$clog2(ENTRIES + 1)-1:0] ready_count;
+  index_t ready_index_q;
+  logic row_room;
+  logic row_last;
+  logic row_done;
+  logic row_valid_q;
+  fidx_t row_fidx_q;
+  qid_t row_sqid_q, row_cqid_q;
+  logic [1:0] sqe_count;
+
+  tn_fifo #(
+      .WIDTH(FIDX_W),
+      .DEPTH(ENTRIES)
+  ) u_ready_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clr_i      (clr_i),
+      .in_valid_i (read_good),
+      .in_ready_o (ready_room),
+      .in_data_i  (beat_fidx),
+      .out_valid_o(ready_valid),
+      .out_ready_i(row_done),
+      .out_data_o (ready_fidx),
+      .count_o    (ready_count)
+  );
+
+  // Room is judged on registers alone, which keeps tn_cmd's ready out of the
+  // RAM read enable. It costs a row every third cycle while tn_cmd takes
+  // every SQE, and beats fill rows no faster than one SQE every two cycles.
+  assign row_room = (32'(sqe_count) + 32'(row_valid_q)) < SQE_DEPTH;
+  assign row_read = ready_valid && row_room;
+  assign row_last = (ready_index_q == index_t'(count_q[ready_fidx] - 1'b1));
+  assign row_done = row_read && row_last;
+  assign row_addr = {ready_fidx, ready_index_q};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_index_q <= '0;
+      row_valid_q   <= 1'b0;
+    end else if (clr_i) begin
+      ready_index_q <= '0;
+      row_valid_q   <= 1'b0;
+    end else begin
+      if (row_done) begin
+        ready_index_q <= '0;
+      end else if (row_read) begin
+        ready_index_q <= ready_index_q + 1'b1;
+      end
+      row_valid_q <= row_read;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (row_read) begin
+      row_fidx_q <= ready_fidx;
+      row_sqid_q <= qid_q[ready_fidx];
+      row_cqid_q <= cqid_q[ready_fidx];
+    end
+  end
+
+  // ------------------------------------------------------------------
   // Tags and SQE hand-off
   // ------------------------------------------------------------------
-  logic b1_send, b1_refund, b1_pool;
+  logic row_pool;
   logic [1:0] pool_avail;
   tag_t [1:0] pool_tag;
   logic [1:0] pool_pop, pool_push, pool_busy;
@@ -288,11 +374,9 @@ module tn_sqf
   logic [TAG_W:0] inflight_q;
   logic free_pool;
 
-  assign b1_pool = pool_of(b1_sqid_q);
-  assign b1_send = b1_valid_q && !b1_drop_q;
-  assign b1_refund = b1_valid_q && b1_drop_q;
-  assign send_tag = pool_tag[b1_pool];
-  assign send_sqe = {b1_data_q, half_rdata};
+  assign row_pool = pool_of(row_sqid_q);
+  assign send_tag = pool_tag[row_pool];
+  assign send_sqe = {high_rdata, low_rdata};
 
   assign free_pool = (32'(tag_free_i) < ADMIN_TAGS) ? 1'(POOL_ADMIN) : 1'(POOL_IO);
   assign tag_free_ready_o = !ret_i;
@@ -300,7 +384,7 @@ module tn_sqf
   always_comb begin
     pool_pop = '0;
     pool_push = '0;
-    pool_pop[b1_pool] = b1_send;
+    pool_pop[row_pool] = row_valid_q;
     pool_push[free_pool] = tag_free_valid_i && tag_free_ready_o;
   end
 
@@ -336,7 +420,7 @@ module tn_sqf
       .busy_o    (pool_busy[POOL_IO])
   );
 
-  assign sqe_push = '{tag: send_tag, sqid: b1_sqid_q, seq: seq_q, sqe: send_sqe};
+  assign sqe_push = '{tag: send_tag, sqid: row_sqid_q, seq: seq_q, sqe: send_sqe};
 
   // tn_cmd takes the entry straight from a register, because it fans out to
   // decode and to every row of the context RAM. An entry that arrives while
@@ -358,9 +442,9 @@ module tn_sqf
       out_valid_q   <= 1'b0;
       spare_valid_q <= 1'b0;
     end else if (out_load) begin
-      out_valid_q   <= spare_valid_q || b1_send;
-      spare_valid_q <= spare_valid_q && b1_send;
-    end else if (b1_send) begin
+      out_valid_q   <= spare_valid_q || row_valid_q;
+      spare_valid_q <= spare_valid_q && row_valid_q;
+    end else if (row_valid_q) begin
       spare_valid_q <= 1'b1;
     end
   end
@@ -369,7 +453,7 @@ module tn_sqf
     if (out_load) begin
       out_q <= spare_valid_q ? spare_q : sqe_push;
     end
-    if (b1_send && !out_load) begin
+    if (row_valid_q && !out_load) begin
       spare_q <= sqe_push;
     end
   end
@@ -387,20 +471,20 @@ module tn_sqf
       cinfo_valid_q <= 1'b0;
       inflight_q    <= '0;
     end else begin
-      if (b1_send) begin
+      if (row_valid_q) begin
         seq_q <= seq_q + 1'b1;
       end
-      cinfo_valid_q <= b1_send;
-      inflight_q <= inflight_q + (TAG_W + 1)'(b1_send) - (TAG_W + 1)'(|pool_push);
+      cinfo_valid_q <= row_valid_q;
+      inflight_q <= inflight_q + (TAG_W + 1)'(row_valid_q) - (TAG_W + 1)'(|pool_push);
     end
   end
 
   // CID is SQE dword 0 bits 31:16
   always_ff @(posedge clk_i) begin
-    if (b1_send) begin
+    if (row_valid_q) begin
       cinfo_q <= '{
           tag: send_tag,
-          info: '{sqid: b1_sqid_q, cqid: b1_cqid_q, cid: half_rdata[31:16], seq: seq_q}
+          info: '{sqid: row_sqid_q, cqid: row_cqid_q, cid: low_rdata[31:16], seq: seq_q}
       };
     end
   end
@@ -458,6 +542,8 @@ module tn_sqf
   // Fetch table and pool accounting
   // ------------------------------------------------------------------
   logic [ENTRIES-1:0] retire;
+  logic [ENTRIES-1:0] handed;
+  logic [ENTRIES-1:0] free;
   avail_t [1:0] avail_add, avail_sub;
   count_t rsp_refund;
 
@@ -476,9 +562,22 @@ module tn_sqf
     end
   end
 
+  // An entry leaves its SQ's age order with its fdone, but stays in use
+  // until its rows have been read out, so a new read cannot overwrite them.
+  always_comb begin
+    handed = '0;
+    if (row_done) begin
+      handed[ready_fidx] = 1'b1;
+    end
+    for (int unsigned i = 0; i < ENTRIES; i++) begin
+      free[i] = (retire[i] || handed[i]) && (retire[i] || !listed_q[i])
+          && (handed[i] || !held_q[i]);
+    end
+  end
+
   // Tags come out of a pool's count when reserved, and go back when the
-  // reserve returns fewer, an SQE is dropped or a tag is freed. A tag
-  // handed to an SQE leaves the count unchanged.
+  // reserve returns fewer, a read fails or is dropped, or a tag is freed. A
+  // tag handed to an SQE leaves the count unchanged.
   always_comb begin
     avail_add = '0;
     avail_sub = '0;
@@ -491,8 +590,8 @@ module tn_sqf
     if (rd_drop) begin
       avail_add[pool_of(qid_q[drop_fidx])] += avail_t'(count_q[drop_fidx]);
     end
-    if (b1_refund) begin
-      avail_add[b1_pool] += avail_t'(1);
+    if (read_failed) begin
+      avail_add[pool_of(qid_q[beat_fidx])] += avail_t'(count_q[beat_fidx]);
     end
     for (int unsigned p = 0; p < 2; p++) begin
       if (pool_push[p]) begin
@@ -507,6 +606,7 @@ module tn_sqf
       listed_q  <= '0;
       arrived_q <= '0;
       error_q   <= '0;
+      held_q    <= '0;
       older_q   <= '0;
       beat_q    <= '0;
       avail_q   <= '{avail_t'(NUM_IO_TAGS), avail_t'(ADMIN_TAGS)};
@@ -515,6 +615,7 @@ module tn_sqf
       listed_q  <= '0;
       arrived_q <= '0;
       error_q   <= '0;
+      held_q    <= '0;
       older_q   <= '0;
       beat_q    <= '0;
       avail_q   <= '{avail_t'(NUM_IO_TAGS), avail_t'(ADMIN_TAGS)};
@@ -548,13 +649,22 @@ module tn_sqf
         end
       end
 
+      if (read_good) begin
+        held_q[beat_fidx] <= 1'b1;
+      end
+
       for (int unsigned i = 0; i < ENTRIES; i++) begin
         if (retire[i]) begin
-          used_q[i]   <= 1'b0;
           listed_q[i] <= 1'b0;
           for (int unsigned r = 0; r < ENTRIES; r++) begin
             older_q[r][i] <= 1'b0;
           end
+        end
+        if (handed[i]) begin
+          held_q[i] <= 1'b0;
+        end
+        if (free[i]) begin
+          used_q[i] <= 1'b0;
         end
       end
     end
@@ -577,11 +687,11 @@ module tn_sqf
   assign admin_tag_avail_o = (avail_q[POOL_ADMIN] != '0);
   assign io_tag_avail_o = (avail_q[POOL_IO] != '0);
 
-  assign idle_o = (used_q == '0) && !rsv_valid_q && !b1_valid_q && !sqe_valid_o
+  assign idle_o = (used_q == '0) && !rsv_valid_q && !row_valid_q && !sqe_valid_o
       && !fdone_valid_q && !cinfo_valid_q;
 
-  assign busy_o = rsv_valid_q || rd_out_valid || b1_valid_q || cinfo_valid_q || sqe_valid_o
-      || fdone_valid_q || done_found || (|pool_busy) || err_pulse_q;
+  assign busy_o = rsv_valid_q || rd_out_valid || ready_valid || row_valid_q || cinfo_valid_q
+      || sqe_valid_o || fdone_valid_q || done_found || (|pool_busy) || err_pulse_q;
 
   // ------------------------------------------------------------------
   // Checks
@@ -601,8 +711,8 @@ module tn_sqf
       SqfLastBeatCount,
       !(beat_accept && hrdb_i.last) || ({1'b0, beat_q[beat_fidx]} == {count_q[beat_fidx], 1'b0} - 5'd1),
       clk_i, rst_ni)
-  `TN_ASSERT(SqfTagOnSend, !b1_send || pool_avail[b1_pool], clk_i, rst_ni)
-  `TN_ASSERT(SqfSqeRoom, !b1_send || !spare_valid_q, clk_i, rst_ni)
+  `TN_ASSERT(SqfTagOnSend, !row_valid_q || pool_avail[row_pool], clk_i, rst_ni)
+  `TN_ASSERT(SqfSqeRoom, !row_valid_q || !spare_valid_q, clk_i, rst_ni)
   `TN_ASSERT(SqfSpareBehindOut, !spare_valid_q || out_valid_q, clk_i, rst_ni)
   `TN_ASSERT(
       SqfAvailNoUnderflow,
@@ -613,5 +723,11 @@ module tn_sqf
   `TN_ASSERT(SqfInflightInRange, 32'(inflight_q) <= NUM_TAGS, clk_i, rst_ni)
   `TN_ASSERT(SqfReadFifoRoom, !rsp_keep || rd_in_ready, clk_i, rst_ni)
   `TN_ASSERT(SqfReadsHaveFetches, int'(rd_count) <= $countones(listed_q), clk_i, rst_ni)
+  `TN_ASSERT(SqfReadyFifoRoom, !read_good || ready_room, clk_i, rst_ni)
+  `TN_ASSERT(SqfHeldArrived, (held_q & ~(arrived_q & ~error_q & used_q)) == '0, clk_i, rst_ni)
+  `TN_ASSERT(SqfReadyCountHeld, int'(ready_count) == $countones(held_q), clk_i, rst_ni)
+  `TN_ASSERT(SqfRowsOfHeldFetch, !row_read || held_q[ready_fidx], clk_i, rst_ni)
+  `TN_ASSERT(SqfRowStageHeld, !row_valid_q || (arrived_q[row_fidx_q] && !error_q[row_fidx_q]),
+             clk_i, rst_ni)
 
 endmodule

@@ -7,12 +7,12 @@ module tn_sqhd_chk
     input logic rst_ni,
     input logic clr_i,
 
-    // tn_sqf: second beat of an SQE, completion info, fetch table
-    input logic                                         beat_odd_i,
-    input fidx_t                                        beat_fidx_i,
+    // tn_sqf: SQE row read, completion info, fetch table
+    input logic                                         row_read_i,
+    input fidx_t                                        row_fidx_i,
     input logic                                         cinfo_valid_i,
     input tag_t                                         cinfo_tag_i,
-    input logic  [FETCH_ENTRIES-1:0]                    retire_i,
+    input logic  [FETCH_ENTRIES-1:0]                    free_i,
     input logic                                         done_load_i,
     input fidx_t                                        done_fidx_i,
     input logic                                         fdone_valid_i,
@@ -27,18 +27,22 @@ module tn_sqhd_chk
     input tag_t sqh_read_tag_i
 );
 
-  // A fetch table entry is reused, so each use gets a generation number
+  // A fetch table entry is reused, so each use gets a generation number. It
+  // moves on when the entry is freed, which can be well after its fetch-done
+  // was loaded, since the entry keeps its SQEs until they are handed over.
   localparam int unsigned GEN_W = 16;
   typedef logic [GEN_W-1:0] gen_t;
 
   gen_t [FETCH_ENTRIES-1:0] gen_q;
+  logic [FETCH_ENTRIES-1:0] loaded_q;
 
-  // The SQE leaves on cinfo two cycles after its second beat
-  logic beat_valid_q, sqe_valid_q;
-  fidx_t beat_fidx_q, sqe_fidx_q;
-  gen_t beat_gen_q, sqe_gen_q;
+  // The SQE's completion info goes out two cycles after its row is read. The
+  // generation is taken at the read, since the last read can free the entry.
+  logic [1:0] row_valid_q;
+  fidx_t [1:0] row_fidx_q;
+  gen_t [1:0] row_gen_q;
 
-  // The fetch-done register, loaded when its entry retires
+  // The fetch-done register
   logic pend_valid_q;
   fidx_t pend_fidx_q;
   gen_t pend_gen_q;
@@ -57,24 +61,27 @@ module tn_sqhd_chk
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gen_q <= '0;
-      beat_valid_q <= 1'b0;
-      sqe_valid_q <= 1'b0;
+      loaded_q <= '0;
+      row_valid_q <= '0;
       pend_valid_q <= 1'b0;
     end else if (clr_i) begin
       for (int unsigned f = 0; f < FETCH_ENTRIES; f++) begin
         gen_q[f] <= gen_q[f] + 1'b1;
       end
-      beat_valid_q <= 1'b0;
-      sqe_valid_q  <= 1'b0;
+      loaded_q <= '0;
+      row_valid_q <= '0;
       pend_valid_q <= 1'b0;
     end else begin
+      if (done_load_i) begin
+        loaded_q[done_fidx_i] <= 1'b1;
+      end
       for (int unsigned f = 0; f < FETCH_ENTRIES; f++) begin
-        if (retire_i[f]) begin
+        if (free_i[f]) begin
           gen_q[f] <= gen_q[f] + 1'b1;
+          loaded_q[f] <= 1'b0;
         end
       end
-      beat_valid_q <= beat_odd_i;
-      sqe_valid_q  <= beat_valid_q;
+      row_valid_q <= {row_valid_q[0], row_read_i};
       if (done_load_i) begin
         pend_valid_q <= 1'b1;
       end else if (fdone_valid_i && fdone_ready_i) begin
@@ -84,36 +91,35 @@ module tn_sqhd_chk
   end
 
   always_ff @(posedge clk_i) begin
-    beat_fidx_q <= beat_fidx_i;
-    beat_gen_q  <= gen_q[beat_fidx_i];
-    sqe_fidx_q  <= beat_fidx_q;
-    sqe_gen_q   <= beat_gen_q;
+    row_fidx_q <= {row_fidx_q[0], row_fidx_i};
+    row_gen_q  <= {row_gen_q[0], gen_q[row_fidx_i]};
     if (done_load_i) begin
       pend_fidx_q <= done_fidx_i;
       pend_gen_q  <= gen_q[done_fidx_i];
     end
     if (cinfo_valid_i) begin
-      tag_fidx_q[cinfo_tag_i] <= sqe_fidx_q;
-      tag_gen_q[cinfo_tag_i]  <= sqe_gen_q;
+      tag_fidx_q[cinfo_tag_i] <= row_fidx_q[1];
+      tag_gen_q[cinfo_tag_i]  <= row_gen_q[1];
     end
     if (cpl_take_i) begin
-      tag_exempt_q[cpl_tag_i] <= cpl_in_table && !(arrived_i[cpl_fidx] && (older_i[cpl_fidx] == '0));
+      tag_exempt_q[cpl_tag_i] <= cpl_in_table && !loaded_q[cpl_fidx]
+          && !(arrived_i[cpl_fidx] && (older_i[cpl_fidx] == '0));
     end
   end
 
-  // A fetch still in the table at completion is exempt while it or an older
-  // fetch of its SQ is arriving. Once retired, its fetch-done is either in
-  // the register or taken by tn_qtab.
+  // A fetch whose fetch-done is not yet loaded is exempt while it or an
+  // older fetch of its SQ is arriving. Once loaded, its fetch-done is either
+  // in the register or taken by tn_qtab.
   assign cpl_fidx = tag_fidx_q[cpl_tag_i];
   assign cpl_in_table = (gen_q[cpl_fidx] == tag_gen_q[cpl_tag_i]);
 
   assign read_fidx = tag_fidx_q[sqh_read_tag_i];
   assign read_gen = tag_gen_q[sqh_read_tag_i];
-  assign read_reported = (gen_q[read_fidx] != read_gen)
+  assign read_reported = ((gen_q[read_fidx] != read_gen) || loaded_q[read_fidx])
       && !(pend_valid_q && (pend_fidx_q == read_fidx) && (pend_gen_q == read_gen));
 
-  SqeHasBeat :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i) cinfo_valid_i |-> sqe_valid_q);
+  SqeHasRow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i) cinfo_valid_i |-> row_valid_q[1]);
   SqhdCoversOwnEntry :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
       sqh_read_i |-> (read_reported || tag_exempt_q[sqh_read_tag_i]));

@@ -88,6 +88,34 @@ module tn_sqf_fv
     end
   end
 
+  // Outcome of the latest read of each fetch entry, as the host gave it,
+  // cleared when a reply lists the entry again
+  logic [FETCH_ENTRIES-1:0] read_done_q, read_bad_q;
+  fidx_t beat_fidx;
+
+  assign beat_fidx = fidx_t'(rd_open_q[0].ctx);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_done_q <= '0;
+      read_bad_q  <= '0;
+    end else if (clr_i) begin
+      read_done_q <= '0;
+      read_bad_q  <= '0;
+    end else begin
+      if (rsv_rsp_valid_i) begin
+        read_done_q[rsv_open_q[0].fidx] <= 1'b0;
+        read_bad_q[rsv_open_q[0].fidx]  <= 1'b0;
+      end
+      if (beat_fire && beat_last) begin
+        read_done_q[beat_fidx] <= 1'b1;
+      end
+      if (beat_fire && hrdb_resp_i != HRESP_OK) begin
+        read_bad_q[beat_fidx] <= 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (rsv_rsp_valid_i) begin
       for (int unsigned i = 0; i < OPEN_MAX - 1; i++) begin
@@ -335,23 +363,30 @@ module tn_sqf_fv
     table_ok = 1'b1;
     for (int unsigned i = 0; i < FETCH_ENTRIES; i++) begin
       table_ok &= !u_sqf.listed_q[i] || u_sqf.used_q[i];
-      if (u_sqf.used_q[i] && !u_sqf.listed_q[i]) begin
+      table_ok &= !u_sqf.held_q[i] || (u_sqf.used_q[i] && u_sqf.arrived_q[i]
+          && !u_sqf.error_q[i] && read_done_q[i] && !read_bad_q[i]);
+      if (u_sqf.used_q[i] && !u_sqf.listed_q[i] && !u_sqf.held_q[i]) begin
         table_ok &= u_sqf.max_q[i] <= 4'(MAX_FETCH);
         owed[(u_sqf.qid_q[i] == '0)?0 : 1] += owed_t'(u_sqf.max_q[i]);
       end
-      if (u_sqf.listed_q[i]) begin
+      if (u_sqf.listed_q[i] || u_sqf.held_q[i]) begin
         table_ok &= u_sqf.count_q[i] != '0 && u_sqf.count_q[i] <= 4'(MAX_FETCH);
         if (u_sqf.arrived_q[i]) begin
-          table_ok &= u_sqf.beat_q[i] == 4'({u_sqf.count_q[i], 1'b0});
+          table_ok &= u_sqf.beat_q[i] == 4'({u_sqf.count_q[i], 1'b0}) && read_done_q[i]
+              && read_bad_q[i] == u_sqf.error_q[i];
         end else begin
-          table_ok &= 5'(u_sqf.beat_q[i]) < {u_sqf.count_q[i], 1'b0};
-          owed[(u_sqf.qid_q[i] == '0)?0 : 1] +=
-              owed_t'(u_sqf.count_q[i]) - owed_t'(u_sqf.beat_q[i] >> 1);
+          table_ok &= 5'(u_sqf.beat_q[i]) < {u_sqf.count_q[i], 1'b0} && !read_done_q[i]
+              && read_bad_q[i] == u_sqf.error_q[i];
+          owed[(u_sqf.qid_q[i] == '0)?0 : 1] += owed_t'(u_sqf.count_q[i]);
         end
       end
+      if (u_sqf.held_q[i]) begin
+        owed[(u_sqf.qid_q[i] == '0)?0 : 1] += owed_t'(u_sqf.count_q[i])
+            - ((u_sqf.ready_valid && u_sqf.ready_fidx == fidx_t'(i)) ? owed_t'(u_sqf.ready_index_q) : '0);
+      end
     end
-    if (u_sqf.b1_valid_q) begin
-      owed[(u_sqf.b1_sqid_q == '0)?0 : 1] += 8'd1;
+    if (u_sqf.row_valid_q) begin
+      owed[(u_sqf.row_sqid_q == '0)?0 : 1] += 8'd1;
     end
   end
 
@@ -366,6 +401,37 @@ module tn_sqf_fv
   logic [FETCH_ENTRIES-1:0][OPEN_MAX:0] rsv_where;
   logic [FETCH_ENTRIES-1:0][RD_SLOTS+OPEN_MAX-1:0] rd_where;
   logic queue_shape_ok, reads_ok, places_ok;
+
+  // Arrived fetches waiting for read-out, each once in the ready FIFO
+  logic ready_valid;
+  fidx_t ready_fidx;
+  fidx_t [FETCH_ENTRIES-1:0] ready_word;
+  logic [FETCH_ENTRIES-1:0] ready_slot;
+  num_t ready_rptr, ready_count;
+  logic [FETCH_ENTRIES-1:0][FETCH_ENTRIES-1:0] ready_where;
+  logic ready_ok;
+
+  always_comb begin
+    ready_rptr = num_t'(u_sqf.u_ready_fifo.rptr_q);
+    ready_count = num_t'(u_sqf.u_ready_fifo.count_q);
+    ready_valid = ready_count != '0;
+    ready_fidx = u_sqf.u_ready_fifo.mem_q[4'(ready_rptr)];
+    ready_where = '0;
+    ready_ok = ready_count <= num_t'(FETCH_ENTRIES)
+        && 4'(u_sqf.u_ready_fifo.wptr_q) == 4'(ready_rptr + ready_count)
+        && (ready_valid ? (4'(u_sqf.ready_index_q) < u_sqf.count_q[ready_fidx])
+        : (u_sqf.ready_index_q == '0));
+    for (int unsigned k = 0; k < FETCH_ENTRIES; k++) begin
+      ready_word[k] = u_sqf.u_ready_fifo.mem_q[k];
+      ready_slot[k] = 4'(num_t'(k) - ready_rptr) < 4'(ready_count) || ready_count == 5'd16;
+      if (ready_slot[k]) begin
+        ready_where[ready_word[k]][k] = 1'b1;
+      end
+    end
+    for (int unsigned i = 0; i < FETCH_ENTRIES; i++) begin
+      ready_ok &= at_most_one(32'(ready_where[i])) && (ready_where[i] != '0) == u_sqf.held_q[i];
+    end
+  end
 
   function automatic logic read_fits(hrd_req_t rd);
     return rd.ctx < rctx_t'(FETCH_ENTRIES)
@@ -419,17 +485,19 @@ module tn_sqf_fv
     places_ok = 1'b1;
     for (int unsigned i = 0; i < FETCH_ENTRIES; i++) begin
       places_ok &= at_most_one(32'(rsv_where[i]))
-          && (rsv_where[i] != '0) == (u_sqf.used_q[i] && !u_sqf.listed_q[i]);
+          && (rsv_where[i] != '0) == (u_sqf.used_q[i] && !u_sqf.listed_q[i] && !u_sqf.held_q[i]);
       places_ok &= at_most_one(32'(rd_where[i]))
           && (rd_where[i] != '0) == (u_sqf.listed_q[i] && !u_sqf.arrived_q[i]);
     end
   end
 
-  // The beat after an SQE's second half is the first half of the next SQE
-  logic b1_even;
+  // The SQE at the tag stage comes from a read that fully arrived without
+  // error, and that entry has no newer read out yet
+  logic row_ok;
 
-  assign b1_even = !u_sqf.b1_valid_q || rd_cnt_q == '0
-      || !u_sqf.beat_q[fidx_t'(rd_open_q[0].ctx)][0];
+  assign row_ok = !u_sqf.row_valid_q || (read_done_q[u_sqf.row_fidx_q]
+      && !read_bad_q[u_sqf.row_fidx_q]
+      && !(u_sqf.listed_q[u_sqf.row_fidx_q] && !u_sqf.arrived_q[u_sqf.row_fidx_q]));
 
   // The same as counts, which spare the solver a pigeonhole argument
   num_t [1:0] pool_away;
@@ -443,7 +511,7 @@ module tn_sqf_fv
     waiting_rsv = '0;
     waiting_rd  = '0;
     for (int unsigned i = 0; i < FETCH_ENTRIES; i++) begin
-      waiting_rsv += num_t'(u_sqf.used_q[i] && !u_sqf.listed_q[i]);
+      waiting_rsv += num_t'(u_sqf.used_q[i] && !u_sqf.listed_q[i] && !u_sqf.held_q[i]);
       waiting_rd  += num_t'(u_sqf.listed_q[i] && !u_sqf.arrived_q[i]);
     end
   end
@@ -474,10 +542,10 @@ module tn_sqf_fv
       PoolShape : assert (pools_ok);
       PoolCoversOwed : assert (owed_ok);
       CountsAgree : assert (counts_ok);
-      SendHasTag : assert (!u_sqf.b1_valid_q || u_sqf.b1_drop_q
-          || pool_avail[(u_sqf.b1_sqid_q == '0) ? 0 : 1]);
-      SendAfterEvenBeat : assert (b1_even);
-      SendHasRoom : assert (!u_sqf.b1_valid_q || !u_sqf.spare_valid_q);
+      SendHasTag : assert (!u_sqf.row_valid_q || pool_avail[(u_sqf.row_sqid_q == '0) ? 0 : 1]);
+      NoTagForFailedRead : assert (row_ok);
+      ReadyMatchesHeld : assert (ready_ok);
+      SendHasRoom : assert (!u_sqf.row_valid_q || !u_sqf.spare_valid_q);
       SqeRegsHaveInfo : assert (out_ok && spare_ok && cinfo_ok && info_ok);
       FetchTableShape : assert (table_ok);
       FetchQueueShape : assert (queue_shape_ok);

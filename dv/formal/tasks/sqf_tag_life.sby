@@ -1,7 +1,7 @@
 [options]
 mode prove
 depth 2
-timeout 900
+timeout 1500
 
 [engines]
 smtbmc bitwuzla
@@ -11,6 +11,10 @@ read_slang -Werror=unconnected-port -D FORMAL -D TN_SMALL -F rtl/lib/lib.f -F rt
 prep -top tn_sqf_fv
 async2sync
 memory_map
+opt -fast
+# Cut away the SQE payload bits that no property reads, which the buffer
+# RAMs would otherwise hand to the solver
+splitcells
 opt -fast
 
 [files]

@@ -12,6 +12,10 @@ prep -top tn_sqf_fv
 async2sync
 memory_map
 opt -fast
+# Cut away the SQE payload bits that no property reads, which the buffer
+# RAMs would otherwise hand to the solver
+splitcells
+opt -fast
 
 [files]
 rtl ../../../rtl

@@ -172,6 +172,7 @@ module tn_top
   logic fetch_en;
   logic dispatch_en;
   logic cpl_en;
+  logic reset_active;
   logic hrd_en;
   logic cancel_one_valid;
   logic cancel_one_ready;
@@ -394,6 +395,7 @@ module tn_top
       .dispatch_en_o       (dispatch_en),
       .cpl_en_o            (cpl_en),
       .hrd_en_o            (hrd_en),
+      .reset_active_o      (reset_active),
       .adm_load_o          (adm_load),
       .adm_load_done_i     (adm_load_done),
       .be_cancel_valid_o   (be_cancel_valid_o),
@@ -869,19 +871,12 @@ module tn_top
       .irq_o           (irq_vec)
   );
 
-  // CSTS.RDY stays high until the clear, so this covers a reset from its
-  // first cycle to the clear. A disabled controller still releases held
-  // messages when the host unmasks them.
-  logic irq_stop;
-
-  assign irq_stop = ctl_rdy && !cpl_en;
-
   tn_irq u_irq (
       .clk_i         (gclk[U_IRQ]),
       .rst_ni        (rst_n),
       .clr_i         (ctl_clr),
       .flr_clr_i     (ctl_flr_clr),
-      .stop_i        (irq_stop),
+      .stop_i        (reset_active),
       .ret_i         (ram_ret),
       .busy_o        (unit_busy[U_IRQ]),
       .idle_o        (irq_idle),

@@ -28,6 +28,12 @@ enabled and cleared in CLEAR, so an abrupt shutdown keeps reads stopped
 even if the host writes SHN back to 00b. Like the other enables it falls in
 the cycle CC.EN reads 0.
 
+``reset_active_o`` tells tn_irq that a reset is running. It is high in
+RESET_CANCEL to CLEAR, and also in READY, the shutdown states and FAILED
+once CC.EN reads 0, so it covers the first cycle of a controller reset like
+the enables do. It does not depend on CSTS.RDY, which is 0 when an FLR
+hits a disabled controller.
+
 A reset request (CC.EN low or ``flr_req_i`` high) from any running state
 goes to RESET_CANCEL, which holds ``be_cancel_valid_o`` until the back end
 takes the cancel-all. RESET_DRAIN then waits until sqf, cmd, prp, dma, hif

@@ -167,9 +167,11 @@ Some cases we thought through:
 - Coalescing counts are cleared when a vector fires, before the message is
   queued, so a drop does not touch them. The PBA bit stands in for every CQE
   the message covered.
-- During ``stop_i`` a queued message can still be dropped and set its PBA
-  bit, although no release runs until the clear. The PBA bit survives a
-  controller reset, so the message is sent after it.
+- During ``stop_i`` every queued message is dropped at the head, one a
+  cycle. A release, or a message whose vector was masked while it waited,
+  sets its PBA bit. The PBA bit survives a controller reset, so that
+  message is sent after the clear. A CQE or expiry message is simply lost,
+  because a reset builds no message for a CQE.
 - FLR raises ``clr_i`` with ``flr_clr_i``, which empties the queue and the
   PBA in the same cycle, so nothing is dropped into the PBA then.
 - A held head drops in one cycle, so the queue never waits on a masked
@@ -232,18 +234,30 @@ clr_i          Counts, tick counter, scanner and the message queue are reset,
                and PBA are kept, so a message held before a controller reset
                is still sent when its vector is unmasked.
 stop_i         High from the first cycle of a controller reset or FLR to its
-               clear (CSTS.RDY and not ``cpl_en``). No release, expiry or
-               CQE fires, so no message is read out, and a PBA bit is set
-               only by a queued message dropped under a mask. Timers stay
-               open until the clear drops them, and a CQE event that tn_cq
-               has already raised is taken and dropped.
+               clear (``reset_active_o`` of tn_ctl). No release, expiry or
+               CQE fires, so no message is read out, and the head of the
+               queue is dropped instead of offered. Timers stay open until
+               the clear drops them, and a CQE event that tn_cq has already
+               raised is taken and dropped.
 =============  ===============================================================
 
-A message already in the queue when ``stop_i`` rises still goes to tn_hif,
-unless its vector is masked first, and tn_hif answers it before the reset
-goes quiet. The stop matters when firmware is slow to acknowledge the reset,
-because a timer opened just before the reset would otherwise end while the
-reset waits and send its message. An FLR must raise ``clr_i`` in the same
+A message that tn_hif took before ``stop_i`` rose still goes out, and tn_hif
+answers it before the reset goes quiet. A message still in our queue is
+dropped from the first cycle of the stop, because ``stop_i`` joins the head
+check that gates ``hwr_valid_o``. The queue holds up to four messages, and
+handing them over during the reset would add up to four MSI-X writes to the
+two that tn_hif may already hold. Each queue entry carries a release flag,
+so a dropped release can give its PBA bit back. A CQE message is not put
+back, because we build no message for a CQE after the reset begins. The
+stop also matters when firmware is slow to acknowledge the reset, because a
+timer opened just before the reset would otherwise end while the reset
+waits and send its message.
+
+``stop_i`` comes from a state decode in tn_ctl, not from CSTS.RDY, so a
+reset that begins while the controller is not ready (an FLR of a disabled
+controller, or a reset out of FAILED) stops releases as well. A disabled
+controller outside a reset still releases held messages when the host
+unmasks them. An FLR must raise ``clr_i`` in the same
 cycle as ``flr_clr_i``, or the coalescing state survives it. The message
 queue is only reset by ``clr_i``, because tn_hif is cleared in that same
 cycle and must not be left waiting for the beat of a request it has already
@@ -290,6 +304,8 @@ FireNeverPending          A CQE or expiry that fires finds the PBA bit of its
 OneSource                 At most one event a cycle
 NoMessageWhileStopped     Nothing fires and no CQE is counted while
                           ``stop_i`` is high
+NoHandOffWhileStopped     No message is offered to tn_hif while ``stop_i``
+                          is high
 MsgNoOverflow             The message queue never overflows
 AdminNeverOpen            Vector 0 never has an open timer
 OfferOnlyOpen             A pending expiry always names an open timer

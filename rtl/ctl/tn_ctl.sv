@@ -27,6 +27,7 @@ module tn_ctl
     output logic                          dispatch_en_o,
     output logic                          cpl_en_o,
     output logic                          hrd_en_o,
+    output logic                          reset_active_o,
     output logic                          adm_load_o,
     input  logic                          adm_load_done_i,
     output logic                          be_cancel_valid_o,
@@ -417,6 +418,14 @@ module tn_ctl
       || (state_q == CTL_SHUT_ACK) || (state_q == CTL_SHUT_DONE)) && cc_i.en;
   assign cpl_en_o = dispatch_en_o;
   assign hrd_en_o = dispatch_en_o && !abrupt && !abrupt_q;
+
+  // From the first cycle of a controller reset or FLR to its clear. A reset
+  // that starts while CSTS.RDY is 0 (from FAILED, or an FLR of a disabled
+  // controller) counts too, which the enables alone would miss.
+  assign reset_active_o =
+      (state_q inside {CTL_RESET_CANCEL, CTL_RESET_DRAIN, CTL_RESET_ACK, CTL_CLEAR})
+      || (!cc_i.en && (state_q inside {CTL_FAILED, CTL_READY, CTL_SHUT_DRAIN, CTL_SHUT_ACK,
+                                       CTL_SHUT_DONE}));
 
   assign rdy_o = rdy_q;
   assign csts_o = '{pp: 1'b0, nssro: 1'b0, shst: shst_q, cfs: cfs_q, rdy: rdy_q};

@@ -66,6 +66,7 @@ module tn_irq
 
   typedef struct packed {
     vidx_t       vec;
+    logic        release_msg;
     logic [31:0] addr_hi;
     logic [29:0] addr_lo;
     logic [31:0] data;
@@ -219,6 +220,7 @@ module tn_irq
   logic s1_valid_q;
   vidx_t s1_vec_q;
   logic s1_held_q;
+  logic s1_release_q;
   logic [MSG_CNT_W-1:0] msg_count;
   logic timer_open;
 
@@ -341,6 +343,7 @@ module tn_irq
   logic msg_pop;
   logic msg_send;
   logic msg_drop;
+  logic head_masked;
   logic head_withheld;
   logic mask_set;
   logic s1_held_d;
@@ -352,6 +355,7 @@ module tn_irq
 
   assign msg_in = '{
           vec: s1_vec_q,
+          release_msg: s1_release_q,
           addr_hi: table_addr_hi,
           addr_lo: table_addr_lo[31:2],
           data: table_data
@@ -388,8 +392,11 @@ module tn_irq
     end
   end
 
-  // Head check, the last point before tn_hif takes the message
-  assign head_withheld = msg_held_q[msg_rptr_q] || !deliver_ok;
+  // Head check, the last point before tn_hif takes the message. From the
+  // first cycle of a reset nothing more is handed over, so stop_i drops the
+  // head as a mask would.
+  assign head_masked = msg_held_q[msg_rptr_q] || !deliver_ok;
+  assign head_withheld = head_masked || stop_i;
   assign msg_drop = msg_valid && head_withheld;
   assign msg_pop = msg_send || msg_drop;
 
@@ -478,8 +485,10 @@ module tn_irq
     vec_cd_d = vec_cd_q;
 
     // A release of the vector being dropped covers the dropped message,
-    // because it reads the table afresh, so the clear wins.
-    if (msg_drop) begin
+    // because it reads the table afresh, so the clear wins. A message that
+    // only the reset dropped sets the bit if it was a release, because a
+    // controller reset keeps the PBA, and a CQE or expiry message is lost.
+    if (msg_drop && (head_masked || msg_head.release_msg)) begin
       pba_d[msg_head.vec] = 1'b1;
     end
 
@@ -519,6 +528,7 @@ module tn_irq
       s1_valid_q <= 1'b0;
       s1_vec_q <= '0;
       s1_held_q <= 1'b0;
+      s1_release_q <= 1'b0;
       rb_hold_q <= 1'b0;
       rb_rsp_valid_q <= 1'b0;
       rsp_table_read_q <= 1'b0;
@@ -537,8 +547,9 @@ module tn_irq
       // Loaded only with a message, because the vector of an idle cycle can
       // come from storage that is unwritten after reset
       if (send) begin
-        s1_vec_q  <= fire_vec;
+        s1_vec_q <= fire_vec;
         s1_held_q <= s1_held_d;
+        s1_release_q <= take_release;
       end
       rb_hold_q <= rb_take;
       rb_rsp_valid_q <= rb_hold_q;
@@ -600,6 +611,7 @@ module tn_irq
   `TN_ASSERT_IMPL(FireNeverPending, fire && !take_release, !pba_q[fire_vec] || fire_blocked, clk_i,
                   rst_ni)
   `TN_ASSERT_IMPL(NoMessageWhileStopped, stop_i, !fire && !take_cqe, clk_i, rst_ni)
+  `TN_ASSERT_IMPL(NoHandOffWhileStopped, stop_i, !hwr_valid_o && !msg_send, clk_i, rst_ni)
   `TN_ASSERT(OneSource, $onehot0({take_release, take_expire, take_cqe}), clk_i, rst_ni)
   `TN_ASSERT_IMPL(NoMessageWhileRamRetained, ret_i, !table_re && !table_write, clk_i, rst_ni)
 

@@ -115,16 +115,23 @@ module tn_irq_fv
 
   assign s1_held_ok = !u_irq.s1_valid_q || u_irq.s1_held_q || !u_irq.mask_q[u_irq.s1_vec_q];
 
+  // Nothing goes to tn_hif in a cycle of a reset
+  logic stop_ok;
+
+  assign stop_ok = !stop_i || !hwr_valid;
+
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       CreditCoversHeld : assert (u_chk.credit_q >= 12'(held));
       ExpireOnOpenTimer : assert (expire_open);
       MsgFifoInRange : assert (32'(u_irq.msg_count) <= 4);
       HandOffUnmasked : assert (hand_off_ok);
+      NoHandOffWhileStopped : assert (stop_ok);
       QueuePointersAgree : assert (u_irq.msg_wptr_q == u_irq.msg_rptr_q + 2'(u_irq.msg_count));
       QueueHeldCoversMask : assert (queue_held_ok);
       StageHeldCoversMask : assert (s1_held_ok);
       CoverMessageDropped : cover (u_irq.msg_drop);
+      CoverDroppedByStop : cover (u_irq.msg_drop && stop_i && !u_irq.head_masked);
     end
   end
 

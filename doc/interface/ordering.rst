@@ -217,8 +217,10 @@ one unit may rely on them at its ports.
 Controller reset
 ~~~~~~~~~~~~~~~~
 
-From the cycle ``cpl_en`` falls no CQE or MSI-X request is raised. A request
-already presented to the host interface completes. Completion requests are
-still accepted and dropped, so the units in front drain, and parked
-completions stay parked. The controller clear that ends the reset drops them
+From the cycle ``cpl_en`` falls no CQE or MSI-X request is raised. A CQE
+request already presented to the host interface completes. tn_irq withdraws
+an MSI-X request that the host interface has not yet taken, and hands none
+over until the clear, also in a reset that begins while CSTS.RDY is 0.
+Completion requests are still accepted and dropped, so the units in front
+drain, and parked completions stay parked. The controller clear that ends the reset drops them
 and returns every tag to its free list.

@@ -34,7 +34,7 @@ also the first cycle in which the write response of that CC write can be
 valid. An FLR begins in the cycle after ``flr_req_i`` rises. From then on:
 
 1. Fetch, dispatch and new completions stop at once. No CQE and no MSI-X
-   message is built after the reset begins. A CQE or MSI-X write that was
+   message is built from then to the clear. A CQE or MSI-X write that was
    already handed to the host interface is still issued, and is answered
    before step 3 ends.
 2. One cancel-all is sent on ``be_cancel_o`` (all = 1). It is valid from
@@ -72,6 +72,22 @@ valid. An FLR begins in the cycle after ``flr_req_i`` rises. From then on:
 6. After a controller reset, CSTS.RDY reads 0 from the cycle after the
    clear. After an FLR, CSTS.RDY also falls then, and ``flr_done_o`` rises
    in the same cycle and stays high until ``flr_req_i`` falls.
+
+MSI-X messages follow one rule through a controller reset or FLR. From the
+cycle the reset begins to its clear, the only MSI-X writes issued are those
+that step 1 lets through, so at most two MSI-X AW handshakes follow the
+cycle in which the reset begins, counting one in that cycle (see Masking
+under traffic). A message that the block had read out of the table but not
+handed to the host interface is dropped. It sets its vector's PBA bit if it
+was the release of a pending bit or its vector was masked while it waited,
+and is lost otherwise. No release starts during the reset, even for a
+vector that the host unmasks then. From the clear on, a vector with its PBA
+bit set sends its release as soon as it can signal, as at any other time,
+because a controller reset keeps the pending bits. No message is built from
+a CQE until the controller is enabled again. For example, vector 1 is masked
+with its PBA bit set when a controller reset begins, and the host unmasks it
+during the reset. Its release goes out a few cycles after the clear, which
+can be before CC.EN is set again.
 
 On an idle controller whose back end takes the cancel at once, steps 1 to 4
 take at most eight cycles, and the rest waits only for firmware. If

@@ -151,6 +151,13 @@ class Env {
   bool strict_msix = true;           // one message per CQE, with coalescing off
   bool coalescing = false;           // a message covers every CQE of its vector before it
   uint64_t quiet_from = UINT64_MAX;  // no CQE or MSI-X may be issued from this cycle on
+  // The clear of a quiet reset comes after the setup phase of its CTL_ACK
+  // write and at least a cycle before its PREADY, and a release it lets go
+  // needs a few more cycles to reach AW, so the setup phase stands in for
+  // the clear. From there to the next enable only releases of pending bits
+  // may go out.
+  uint64_t clear_from = UINT64_MAX;
+  std::function<void()> on_reset_clear;
   // A test that races a mask against a message, or rewrites Message Data
   // under one, judges those messages itself
   bool msix_mask_race = false;
@@ -235,6 +242,12 @@ class Env {
     host.on_write = [this](const HostWrite& w) { on_host_write(w); };
     bar.on_write_accept = [this](const RegOp& op) { on_bar_write(op); };
     apb.on_done = [this](const RegOp& op) { on_apb_done(op); };
+    apb.on_setup = [this](const RegOp& op) {
+      if (op.write && op.addr == F_CTL_ACK && (op.data & 1) && quiet_from != UINT64_MAX && clear_from == UINT64_MAX) {
+        clear_from = op.started;
+        if (on_reset_clear) on_reset_clear();
+      }
+    };
     bar.on_write_b = [this](const RegOp& op) {
       if (op.addr >= 0x2000 && op.addr < 0x2000 + 16 * NUM_QUEUES && (op.addr & 15) == 12 && (op.data & 1))
         ref.msix.write((op.addr - 0x2000) / 16, 3, op.data, now);
@@ -745,6 +758,7 @@ class Env {
   // Bring up: firmware settings, admin queues, CC.EN and CSTS.RDY
   Task<bool> enable(unsigned asize = 32, unsigned ams = 0, unsigned iosqes = 6, unsigned iocqes = 4) {
     quiet_from = UINT64_MAX;
+    clear_from = UINT64_MAX;
     coal_restart();
     ref.mb.clear();
     ref.iosqes = iosqes;
@@ -1438,8 +1452,12 @@ class Env {
 
     bool quiet = w.aw_cycle >= quiet_from;
     if (msix_vector_of(a0) >= 0) {
-      TB_CHECK(!quiet, "MSI-X write issued after the reset started");
       unsigned v = msix_vector_of(a0);
+      TB_CHECK(!quiet || w.aw_cycle >= clear_from, "MSI-X write for vector %u issued after the reset went quiet",
+               v);
+      if (quiet && w.aw_cycle >= clear_from)
+        TB_CHECK(msix_ref_checks ? ref.msix.releasing(v) : msix_held[v],
+                 "MSI-X write for vector %u between the clear and the next enable, with no pending bit to release", v);
       // A message the host write queue had already taken may still go out
       // after the side band masks it, within the late limits counted from
       // the cycle after the edge that sampled the pins

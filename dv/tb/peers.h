@@ -531,7 +531,8 @@ class AxilMaster {
 class ApbMaster {
  public:
   Vtn_top* top;
-  std::function<void(const RegOp&)> on_done;  // every access the slave answered, in bus order
+  std::function<void(const RegOp&)> on_done;   // every access the slave answered, in bus order
+  std::function<void(const RegOp&)> on_setup;  // every access as its setup phase begins
   explicit ApbMaster(Vtn_top* t) : top(t) {}
 
   RegOpP push(bool write, uint32_t addr, uint32_t data, uint32_t strb = 0xf) {
@@ -585,6 +586,7 @@ class ApbMaster {
       started_ = now;
       q_.front()->started = now;
       if (q_.front()->on_start) q_.front()->on_start(*q_.front());
+      if (on_setup) on_setup(*q_.front());
     }
     t->apb_psel_i = phase_ != 0;
     t->apb_penable_i = phase_ == 2;

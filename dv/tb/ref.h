@@ -167,7 +167,9 @@ class MsixRef {
 
   // A controller reset or FLR builds no message from the cycle it begins
   // until its clear. Only messages already handed to the host write queue
-  // still go out, and at most two of them can be there.
+  // still go out, and at most two of them can be there. A message that the
+  // block held and had not handed over is dropped, and sets its pending bit
+  // if it was a release or its vector was masked while it waited.
   bool stopped = false;
   uint64_t stop_at = 0;
   unsigned after_stop = 0;
@@ -183,6 +185,8 @@ class MsixRef {
   bool unmasks_in_flight = false;
 
   bool deliverable(unsigned v) const { return enabled && !fmask && !table[v].masked; }
+  // The next message of vector v may be the release of its pending bit
+  bool releasing(unsigned v) const { return vec[v].release || vec[v].spare; }
 
   // rst_ni and FLR leave every vector masked and every pending bit clear
   void reset(uint64_t now) {
@@ -213,11 +217,14 @@ class MsixRef {
   // and a release under way may have cleared the bit or not. The bit is
   // then known only to lie between pba_must and pba_may, and the first PBA
   // read after the clear settles it (see learn). From the clear on, a
-  // vector that can signal sends the message its pending bit holds.
+  // vector that can signal sends the message its pending bit holds, and no
+  // message is built from a CQE until the next enable.
   void controller_clear() {
     stopped = false;
     for (unsigned v = 0; v < NUM_QUEUES; v++) {
       Vector& x = vec[v];
+      x.optional = 0;
+      x.merged_once = false;
       x.pba_must = x.held_at_stop;
       x.pba_may = x.pba_must || x.release || (x.owed > 0 && (x.blocked || x.masked_in_stop));
       x.owed = 0;

@@ -132,7 +132,7 @@ Task<std::vector<CmdP>> load(Sweep& sw) {
 }
 
 // The sequence up to the clear of a controller reset whose CC write is
-// posted, then the clear as the model sees it
+// posted. The model takes the clear as the acknowledge begins.
 Task<bool> finish_controller_reset(Sweep& sw, RegOpP write, uint64_t quiet) {
   Env& env = sw.env;
   co_await op_done(write);
@@ -153,7 +153,6 @@ Task<bool> finish_controller_reset(Sweep& sw, RegOpP write, uint64_t quiet) {
     co_await cycles(10);
   }
   env.forget_controller_state(false);
-  env.ref.msix.controller_clear();
   co_return true;
 }
 
@@ -417,6 +416,8 @@ Task<> sweep(Env& env, ResetKind kind, const std::vector<MaskEvent>& events) {
   env.strict_msix = false;
   env.ref.msix.unmasks_in_flight = true;
   env.check_reset_ports = kind == RESET_PIN;
+  // An FLR clears the PBA, and forget_controller_state tells the model so
+  if (kind != RESET_FLR) env.on_reset_clear = [&env] { env.ref.msix.controller_clear(); };
 
   Sweep sw(env);
   sw.kind = kind;
@@ -465,6 +466,7 @@ Task<> sweep(Env& env, ResetKind kind, const std::vector<MaskEvent>& events) {
               sw.releases_timed);
   env.bar.on_write_b = chained;
   env.on_msix_write = nullptr;
+  env.on_reset_clear = nullptr;
   env.fw_auto_ack_reset = true;
   co_await env.drain();
 }

@@ -471,6 +471,50 @@ Task<> sweep(Env& env, ResetKind kind, const std::vector<MaskEvent>& events) {
   co_await env.drain();
 }
 
+// An FLR of a disabled controller, with vector 1 pending and unmasked by the
+// host during the FLR. No release goes out before the clear, and the clear
+// drops the pending bit.
+Task<> flr_disabled(Env& env) {
+  if (!co_await bringup(env, 1, 64)) co_return;
+  co_await vector_control(env, TARGET, true);
+  co_await env.wait_done(env.submit(TARGET, env.make_flush(1)));
+  co_await cycles(100);
+  auto pba = co_await read_pba(env);
+  TB_CHECK(pba_bit(pba, TARGET), "PBA bit %u clear after a CQE on its masked vector", TARGET);
+  if (!co_await env.disable()) co_return;
+  pba = co_await read_pba(env);
+  TB_CHECK(pba_bit(pba, TARGET), "PBA bit %u cleared by the controller reset", TARGET);
+
+  auto sent = std::make_shared<std::vector<uint64_t>>();
+  env.on_msix_write = [sent](unsigned, const HostWrite& w, uint64_t, uint32_t) { sent->push_back(w.aw_cycle); };
+  env.fw_auto_ack_reset = false;
+  uint64_t quiet = env.evt_count[EV_RESET_QUIET];
+  env.top->flr_req_i = 1;
+  uint64_t begin = env.now + 1;
+  co_await cycles(4);
+  auto unmask = env.bar.post(vector_word(TARGET, 3), 0);
+  co_await op_done(unmask);
+  uint64_t t0 = env.now;
+  co_await until([&env, quiet, t0] { return env.evt_count[EV_RESET_QUIET] > quiet || env.now - t0 > 100000; });
+  TB_CHECK(env.evt_count[EV_RESET_QUIET] > quiet, "the FLR never went quiet");
+  co_await cycles(200);
+  TB_CHECK(sent->empty(), "MSI-X write in cycle %llu, in an FLR that began in %llu with the unmask's B valid in %llu",
+           sent->empty() ? 0ull : (unsigned long long)sent->front(), (unsigned long long)begin,
+           (unsigned long long)unmask->b_valid);
+
+  co_await env.apb.write(F_CTL_ACK, 1);
+  co_await until([&env] { return env.top->flr_done_o; });
+  env.forget_controller_state(true);
+  env.top->flr_req_i = 0;
+  co_await until([&env] { return !env.top->flr_done_o; });
+  env.fw_auto_ack_reset = true;
+  co_await cycles(200);
+  pba = co_await read_pba(env);
+  TB_CHECK(!pba_bit(pba, TARGET), "PBA bit %u set after the FLR", TARGET);
+  TB_CHECK(sent->empty(), "%zu MSI-X writes during or after the FLR", sent->size());
+  env.on_msix_write = nullptr;
+}
+
 const std::vector<MaskEvent> MASKS = {VECTOR_SET, FUNCTION_SET, ENABLE_CLEAR};
 const std::vector<MaskEvent> UNMASKS = {VECTOR_CLEAR, FUNCTION_CLEAR};
 
@@ -484,6 +528,8 @@ TB_TEST(msix_unmask_sweep_cc) { co_await sweep(env, RESET_CC, UNMASKS); }
 TB_TEST(msix_unmask_sweep_flr) { co_await sweep(env, RESET_FLR, UNMASKS); }
 TB_TEST(msix_unmask_sweep_pin) { co_await sweep(env, RESET_PIN, UNMASKS); }
 TB_TEST(msix_unmask_sweep_shutdown) { co_await sweep(env, SHUTDOWN_NORMAL, UNMASKS); }
+
+TB_TEST(msix_flr_disabled) { co_await flr_disabled(env); }
 
 // The FLR sweep on the seeds that showed a third message after the FLR
 // began, kept apart so that the sweep's own seeds stay clean

@@ -1,7 +1,7 @@
-# Unit testbenches for tn_qtab, tn_cq, tn_prp, tn_hif, tn_regs and tn_ram_fifo
+# Unit testbenches for tn_qtab, tn_cq, tn_prp, tn_hif, tn_regs, tn_arb and tn_ram_fifo
 
 HERE  := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
-UNITS ?= qtab cq prp hif regs ram_fifo ram_fifo_bypass
+UNITS ?= qtab cq prp hif regs arb ram_fifo ram_fifo_bypass
 RTL   ?= $(abspath $(HERE)/../../rtl)
 BUILD ?= $(abspath $(HERE)/../../build/unit)
 JOBS  ?= 4

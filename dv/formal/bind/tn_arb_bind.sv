@@ -1,0 +1,12 @@
+// Grant rules inside tn_arb
+bind tn_arb tn_arb_turn_chk u_arb_turn_chk (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .clr_i        (clr_i),
+    .arb_cfg_i    (arb_cfg_i),
+    .sq_pending_i (sq_pending_i),
+    .sq_prio_i    (sq_prio_i),
+    .grant_valid_i(grant_valid_o),
+    .grant_ready_i(grant_ready_i),
+    .grant_i      (grant_o)
+);

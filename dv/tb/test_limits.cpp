@@ -320,6 +320,7 @@ static Task<> wrr_full(Env& env, WrrSetup setup) {
   // Classes high, medium and low in turn, so each spans own and shared CQs
   auto priority = [](unsigned q) { return 1 + (q - 1) % 3; };
   if (!co_await all_queues(env, 64, 256, 32, priority)) co_return;
+  const unsigned usual_lat_min = env.be.lat_min, usual_lat_max = env.be.lat_max;
   if (setup.backend_latency) {
     env.be.lat_min = setup.backend_latency;
     env.be.lat_max = setup.backend_latency + setup.backend_latency / 4;
@@ -400,6 +401,12 @@ static Task<> wrr_full(Env& env, WrrSetup setup) {
              "class %d SQE reads per SQ from %u (SQ %u) to %u, mean %.1f, %u of %u SQs below half", k + 1, lo, fewest,
              hi, mean, short_sqs, members);
   }
+
+  // The slow back end finishes 128 slots in 30,000 cycles, so the thousands
+  // of rung entries left would outlast drain(). Later commands get the usual
+  // latency.
+  env.be.lat_min = usual_lat_min;
+  env.be.lat_max = usual_lat_max;
   co_await env.drain();
 }
 

@@ -205,6 +205,8 @@ module tn_top
   prio_e [NUM_Q-1:0] sq_prio;
   logic grant_valid, grant_ready;
   grant_t grant;
+  logic   refund_valid;
+  grant_t refund;
   logic admin_tag_avail, io_tag_avail;
   logic rsv_valid, rsv_ready, rsv_rsp_valid;
   rsv_req_t rsv;
@@ -461,7 +463,7 @@ module tn_top
   // A unit's clock runs while it is busy or any channel into it is valid
   assign unit_wake[U_QTAB] = ctl_clr | adm_load | db_valid | rsv_valid | fdone_valid | qop_valid
       | cqp_valid | sqh_valid | qtab_rb_valid | (grant_valid & grant_ready);
-  assign unit_wake[U_ARB] = ctl_clr | (|sq_pending);
+  assign unit_wake[U_ARB] = ctl_clr | (|sq_pending) | refund_valid;
   assign unit_wake[U_SQF] = ctl_clr | grant_valid | rsv_rsp_valid | sqf_rdb_valid | tag_free_valid;
   assign unit_wake[U_CMD] = ctl_clr | sqe_valid | qop_rsp_valid | prpc_valid | devt_valid
       | be_rsp_valid_i | cmd_rb_valid;
@@ -539,16 +541,18 @@ module tn_top
   );
 
   tn_arb u_arb (
-      .clk_i        (gclk[U_ARB]),
-      .rst_ni       (rst_n),
-      .clr_i        (ctl_clr),
-      .busy_o       (unit_busy[U_ARB]),
-      .arb_cfg_i    (arb_cfg),
-      .sq_pending_i (sq_pending),
-      .sq_prio_i    (sq_prio),
-      .grant_valid_o(grant_valid),
-      .grant_ready_i(grant_ready),
-      .grant_o      (grant)
+      .clk_i         (gclk[U_ARB]),
+      .rst_ni        (rst_n),
+      .clr_i         (ctl_clr),
+      .busy_o        (unit_busy[U_ARB]),
+      .arb_cfg_i     (arb_cfg),
+      .sq_pending_i  (sq_pending),
+      .sq_prio_i     (sq_prio),
+      .grant_valid_o (grant_valid),
+      .grant_ready_i (grant_ready),
+      .grant_o       (grant),
+      .refund_valid_i(refund_valid),
+      .refund_i      (refund)
   );
 
   // ------------------------------------------------------------------
@@ -573,6 +577,8 @@ module tn_top
       .fdone_valid_o    (fdone_valid),
       .fdone_ready_i    (fdone_ready),
       .fdone_o          (fdone),
+      .refund_valid_o   (refund_valid),
+      .refund_o         (refund),
       .admin_tag_avail_o(admin_tag_avail),
       .io_tag_avail_o   (io_tag_avail),
       .tags_inflight_o  (tags_inflight),

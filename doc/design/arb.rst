@@ -8,6 +8,16 @@ SQ out of that pick because its pending bit only drops a cycle later, when
 tn_qtab has set its granted bit. In round robin a pending bit that rises in
 cycle 0 is shown as a grant in cycle 1.
 
+A grant is shown only while its SQ is pending. If the SQ leaves the pending
+vector before tn_sqf takes the grant (the I/O tags ran out, fetch stopped or
+its CQ is blocked), we withdraw the grant and put the class pointer and the
+credits back as they were before the pick, with any credit returned in the
+meantime, so the SQ keeps its turn. The cycle of the withdrawal picks
+nothing. Without this, a pick made ahead could reach tn_sqf after the last
+tag had gone and end as a reserve of nothing. With the tags full this fell
+in step with the rounds, and the same low-priority SQs (every other one)
+lost their turn each time.
+
 The RTL is ``tn_arb`` (classes, credits and the grant register) and
 ``tn_arb_pick`` (the two-level search).
 
@@ -40,11 +50,24 @@ With CC.AMS = 1 (``arb_cfg_i.wrr``) the classes are taken in this order:
 3. the high, medium and low classes by weight credit.
 
 Each of the high, medium and low classes has a credit that is loaded with
-its weight plus one (HPW, MPW, LPW are zero based) and loses the grant count
-on every grant from the class. We serve the first of high, medium and low
-that has a pending SQ and credit left. When no class with a pending SQ has
-credit left, all three credits are loaded again. Inside each class the
-round robin above runs with its own pointer.
+its weight, which is the field plus one (HPW, MPW and LPW are zero based).
+A grant from the class takes its count from the credit. We serve the first
+of high, medium and low that has a pending SQ and credit left. When no class
+with a pending SQ has credit left, all three credits are loaded again.
+Inside each class the round robin above runs with its own pointer. The
+admin SQ is a class of its own and moves no pointer.
+
+The credits count entries fetched. A grant is charged its full count when
+it is picked, and tn_sqf sends back on ``refund`` the entries that were
+granted and not reserved, cut by the tags left in the pool or by tn_qtab
+(what the SQ holds, the wrap point, the CQ room). The return goes to the
+class of the SQ, whose priority the arbiter already has. It can arrive after
+the credits were loaded again, and it then adds to the new round, so a class
+makes up in the next round what it missed in this one. For example, with a
+burst of 8 and weights 8, 4 and 2, a round with every SQ full is one grant of
+8 from a high SQ, one of 4 from a medium SQ and one of 2 from a low SQ, which
+gives shares of 0.571, 0.286 and 0.143. If the high grant gets only 3 tags,
+5 entries come back and the high class is served again before the reload.
 
 The class for a cycle is chosen in the cycle before from the pending vector
 and the credits, and kept in a register. This takes the class masks and
@@ -65,7 +88,7 @@ Grant count
 The count is the arbitration burst, limited to the 8 entries of one fetch.
 
 =====  =====
-AB     Count
+AB     Burst
 =====  =====
 0      1
 1      2
@@ -73,15 +96,31 @@ AB     Count
 3-7    8
 =====  =====
 
+A grant from the high, medium or low class is cut to the credit its class
+has left, and to the class weight. The weight only matters after the
+weights are lowered in the middle of a round, when the credit can exceed it.
+The count and the credit are taken from registers and the settings, so the
+compare stays off the pick path.
+
 tn_sqf may clip the count further by its free tags, and tn_qtab by what the
-SQ holds.
+SQ holds. Both cuts come back as credit, as described above. A credit
+stays below the weight plus the entries of 16 fetches, and the adds
+saturate at 511 in case the settings change under way.
 
 Clear, power and checks
 ^^^^^^^^^^^^^^^^^^^^^^^
 
 ``clr_i`` drops the grant and resets the pointers, credits and class.
-``busy_o`` is the grant register's valid. The clock otherwise runs on any
-pending bit, which is when the class and the credits need to move.
-Assertions check the grant handshake, the count range, that a grant was
-pending when picked and that the SQ taken in a cycle is not picked again in
-the same cycle.
+``busy_o`` is the grant register's valid, which also covers a grant that is
+being withdrawn. The clock otherwise runs on any pending bit or credit
+return, which is when the class and the credits need to move.
+
+Assertions in the module check that a held grant changes only when it is
+taken or withdrawn, that a grant shown is pending, the count range, that a
+weighted class chosen for a pick has credit and that the count stays within
+credit and weight, that a grant was pending when picked, and that the SQ
+taken in a cycle is not picked again in the same cycle. The checker
+``tn_arb_turn_chk`` is bound into the unit and top-level simulations and
+proved on 4 SQs (formal task ``arb_turn``). It checks that a grant is taken
+only for a pending SQ, that its count is within the burst and its class
+weight, and that no SQ is passed twice by its class pointer while it waits.

@@ -21,7 +21,9 @@ Fetch flow
 2. The reserve goes to tn_qtab with the entry's index. Reserves go out at
    most every other cycle, which is also the rate tn_qtab takes them.
 3. The reply gives the count. The tags reserved beyond it go back to the
-   pool. A count of 0, or a reply that finds fetch disabled, frees the entry.
+   pool, and in the next cycle the entries granted beyond it go back to
+   tn_arb on ``refund``, so that the class credits count entries fetched.
+   A count of 0, or a reply that finds fetch disabled, frees the entry.
    Otherwise the entry joins its SQ's age order and a read of
    ``2 * count`` beats at the reply's address goes into a 16-deep request
    FIFO. The context of the read is the entry index.
@@ -55,6 +57,7 @@ arrived        The last beat of the read has been taken
 error          A beat of the read came back with an error
 SQID, CQID     From the grant and the reply
 count, max     Reply count and reserved tags
+asked          Grant count, for the credit sent back to tn_arb
 beat           Beats taken so far, bit 0 tells the half
 older          One bit per other entry: an older listed fetch of the same SQ
 =============  ==============================================================

@@ -20,6 +20,13 @@ db         regs, qtab   db_evt_t      Doorbell writes in BAR0 order.
 dberr      qtab, regs   dberr_t       One-cycle pulse per dropped doorbell.
 grant      arb, sqf     grant_t       qid and a count of 1 to 8. qtab sets
                                       the SQ's granted bit on the handshake.
+                                      Valid is high only while the SQ is
+                                      pending, and may fall without a
+                                      handshake when the SQ leaves the
+                                      pending vector.
+refund     sqf, arb     grant_t       Entries of a grant that were not
+                                      reserved (count 1 to 8), sent the cycle
+                                      after the reserve reply. No ready.
 rsv        sqf, qtab    rsv_req_t     Reserve up to max_count entries of an
                                       SQ for fetch table entry fidx.
 rsv_rsp    qtab, sqf    rsv_rsp_t     count (0 to 8), first entry index

@@ -17,7 +17,9 @@ module tn_arb
     input  prio_e    [NUM_Q-1:0] sq_prio_i,
     output logic                 grant_valid_o,
     input  logic                 grant_ready_i,
-    output grant_t               grant_o
+    output grant_t               grant_o,
+    input  logic                 refund_valid_i,
+    input  grant_t               refund_i
 );
 
   `include "tn_assert.svh"
@@ -42,15 +44,20 @@ module tn_arb
     PTR_LOW    = 2'd3
   } ptr_e;
 
-  logic   grant_valid_q;
+  logic grant_valid_q;
   grant_t grant_q;
+  ptr_e grant_ptr_q;
+  logic [QIDX_W-1:0] grant_prev_q;
   class_e class_q, class_d;
   logic [3:0][QIDX_W-1:0] last_q;
   logic [2:0][CREDIT_W-1:0] credit_q, credit_d;
+  logic [2:0][CREDIT_W-1:0] grant_credit_q;
 
   // ------------------------------------------------------------------
   // Candidates
   // ------------------------------------------------------------------
+  logic live;
+  logic drop;
   logic handshake;
   logic [NUM_Q-1:0] just_granted;
   logic [NUM_Q-1:0] pending;
@@ -59,12 +66,21 @@ module tn_arb
   logic [NUM_Q-1:0] class_mask;
   logic [NUM_Q-1:0] candidates;
 
-  assign handshake = grant_valid_q && grant_ready_i;
+  // A grant whose SQ has left the pending vector (no tags left, fetch
+  // stopped, CQ blocked) is withdrawn rather than handed over, because
+  // tn_sqf would turn it into a reserve of nothing and the SQ would lose its
+  // turn. The pointer and all three credits then go back to what they were
+  // before the pick, which also undoes a reload that the pick set off.
+  assign live = (32'(grant_q.qid) < NUM_Q) && sq_pending_i[grant_q.qid[QIDX_W-1:0]];
+  assign drop = grant_valid_q && !live;
+  assign handshake = grant_valid_q && live && grant_ready_i;
 
-  // The SQ granted this cycle is still pending until qtab sees the handshake
+  // The SQ granted this cycle is still pending until qtab sees the handshake.
+  // The mask leaves out live to keep it off the pick path, which is safe
+  // because a grant that is not live has its pending bit low already.
   always_comb begin
     just_granted = '0;
-    if (handshake && (32'(grant_q.qid) < NUM_Q)) begin
+    if (grant_valid_q && grant_ready_i && (32'(grant_q.qid) < NUM_Q)) begin
       just_granted[grant_q.qid[QIDX_W-1:0]] = 1'b1;
     end
   end
@@ -106,8 +122,14 @@ module tn_arb
   ptr_e pick_ptr;
   logic pick_found;
   logic [QIDX_W-1:0] pick;
+  logic pick_moves;
   logic load;
   logic [3:0] burst;
+  logic [3:0] count;
+  logic weighted;
+  logic [CREDIT_W-1:0] class_credit;
+  logic [CREDIT_W-1:0] class_weight;
+  logic [2:0][CREDIT_W-1:0] weight;
 
   always_comb begin
     case (class_q)
@@ -134,7 +156,51 @@ module tn_arb
   // Arbitration burst 7 means no limit, and a fetch never exceeds 8
   assign burst = (arb_cfg_i.ab >= 3'd3) ? 4'd8 : (4'd1 << arb_cfg_i.ab);
 
-  assign load  = pick_found && (!grant_valid_q || grant_ready_i);
+  // Grant count
+  assign weighted = arb_cfg_i.wrr && (pick_ptr != PTR_URGENT);
+  always_comb begin
+    case (pick_ptr)
+      PTR_HIGH: begin
+        class_credit = credit_q[0];
+        class_weight = weight[0];
+      end
+      PTR_MEDIUM: begin
+        class_credit = credit_q[1];
+        class_weight = weight[1];
+      end
+      PTR_LOW: begin
+        class_credit = credit_q[2];
+        class_weight = weight[2];
+      end
+      PTR_URGENT: begin
+        class_credit = '0;
+        class_weight = '0;
+      end
+      default: begin
+        class_credit = '0;
+        class_weight = '0;
+      end
+    endcase
+  end
+
+  // A weighted grant takes no more than its class has left, so a weight
+  // below the burst still sets the share. The inputs are registers and
+  // settings, which keeps the compares off the pick path. The weight only
+  // matters for the rest of a round in which the weights were lowered.
+  always_comb begin
+    count = burst;
+    if (weighted && (class_credit < CREDIT_W'(count))) begin
+      count = class_credit[3:0];
+    end
+    if (weighted && (class_weight < CREDIT_W'(count))) begin
+      count = class_weight[3:0];
+    end
+  end
+
+  // The admin SQ is a class of one, so its grants leave the urgent pointer alone
+  assign pick_moves = !(arb_cfg_i.wrr && (class_q == CLASS_ADMIN));
+
+  assign load = pick_found && (!grant_valid_q || handshake);
 
   // ------------------------------------------------------------------
   // Class for the next cycle
@@ -142,7 +208,10 @@ module tn_arb
   logic any_admin, any_urgent;
   logic [2:0] any_weighted;
   logic [2:0][CREDIT_W-1:0] credit_next;
-  logic [2:0][CREDIT_W-1:0] weight;
+  logic [2:0][CREDIT_W-1:0] refund;
+  logic [2:0][CREDIT_W-1:0] held_credit;
+  logic [2:0][CREDIT_W-1:0] credit_back;
+  prio_e refund_prio;
   logic [2:0] ready_weighted;
   logic reload;
 
@@ -157,11 +226,41 @@ module tn_arb
   assign weight[1] = CREDIT_W'(arb_cfg_i.mpw) + 1'b1;
   assign weight[2] = CREDIT_W'(arb_cfg_i.lpw) + 1'b1;
 
+  // Entries that tn_sqf or tn_qtab cut from a grant come back to the class,
+  // so the credits count entries fetched. A return can land after a reload
+  // and then carries into the new round.
+  assign refund_prio = (32'(refund_i.qid) < NUM_Q) ? sq_prio_i[refund_i.qid[QIDX_W-1:0]] :
+      PRIO_URGENT;
+
   always_comb begin
     for (int c = 0; c < 3; c++) begin
-      credit_next[c] = credit_q[c];
-      if (load && arb_cfg_i.wrr && (class_q == class_e'(int'(CLASS_HIGH) + c))) begin
-        credit_next[c] = (credit_q[c] > CREDIT_W'(burst)) ? credit_q[c] - CREDIT_W'(burst) : '0;
+      refund[c] = '0;
+      if (refund_valid_i && arb_cfg_i.wrr && (refund_i.qid != '0)
+          && (refund_prio == prio_e'(c + 1))) begin
+        refund[c] = CREDIT_W'(refund_i.count);
+      end
+    end
+  end
+
+  // Both adds saturate, although the credit stays below the weight plus the
+  // entries of 16 fetches, because the settings can change at any time
+  function automatic logic [CREDIT_W-1:0] add_credit(logic [CREDIT_W-1:0] a,
+                                                     logic [CREDIT_W-1:0] b);
+    logic [CREDIT_W:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return sum[CREDIT_W] ? '1 : sum[CREDIT_W-1:0];
+  endfunction
+
+  // The copy taken at a pick also collects the returns while the grant waits
+  always_comb begin
+    for (int c = 0; c < 3; c++) begin
+      held_credit[c] = add_credit(grant_credit_q[c], refund[c]);
+      credit_back[c] = add_credit(credit_q[c], refund[c]);
+      credit_next[c] = credit_back[c];
+      if (drop) begin
+        credit_next[c] = held_credit[c];
+      end else if (load && weighted && (pick_ptr == ptr_e'(c + 1))) begin
+        credit_next[c] = add_credit(credit_q[c] - CREDIT_W'(count), refund[c]);
       end
       ready_weighted[c] = any_weighted[c] && (credit_next[c] != '0);
     end
@@ -191,39 +290,62 @@ module tn_arb
   // ------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      grant_valid_q <= 1'b0;
-      grant_q       <= '0;
-      class_q       <= CLASS_NONE;
-      last_q        <= '0;
-      credit_q      <= '0;
+      grant_valid_q  <= 1'b0;
+      grant_q        <= '0;
+      grant_ptr_q    <= PTR_URGENT;
+      grant_prev_q   <= '0;
+      grant_credit_q <= '0;
+      class_q        <= CLASS_NONE;
+      last_q         <= '0;
+      credit_q       <= '0;
     end else if (clr_i) begin
-      grant_valid_q <= 1'b0;
-      grant_q       <= '0;
-      class_q       <= CLASS_NONE;
-      last_q        <= '0;
-      credit_q      <= '0;
+      grant_valid_q  <= 1'b0;
+      grant_q        <= '0;
+      grant_ptr_q    <= PTR_URGENT;
+      grant_prev_q   <= '0;
+      grant_credit_q <= '0;
+      class_q        <= CLASS_NONE;
+      last_q         <= '0;
+      credit_q       <= '0;
     end else begin
       if (load) begin
-        grant_valid_q    <= 1'b1;
-        grant_q          <= '{qid: qid_t'(pick), count: burst};
-        last_q[pick_ptr] <= pick;
-      end else if (grant_ready_i) begin
-        grant_valid_q <= 1'b0;
+        grant_valid_q  <= 1'b1;
+        grant_q        <= '{qid: qid_t'(pick), count: count};
+        grant_ptr_q    <= pick_ptr;
+        grant_prev_q   <= last_q[pick_ptr];
+        grant_credit_q <= credit_back;
+        if (pick_moves) begin
+          last_q[pick_ptr] <= pick;
+        end
+      end else begin
+        grant_credit_q <= held_credit;
+        if (drop) begin
+          grant_valid_q <= 1'b0;
+          last_q[grant_ptr_q] <= grant_prev_q;
+        end else if (handshake) begin
+          grant_valid_q <= 1'b0;
+        end
       end
       class_q  <= class_d;
       credit_q <= credit_d;
     end
   end
 
-  assign grant_valid_o = grant_valid_q;
+  assign grant_valid_o = grant_valid_q && live;
   assign grant_o = grant_q;
   assign busy_o = grant_valid_q;
 
   // ------------------------------------------------------------------
   // Checks
   // ------------------------------------------------------------------
-  `TN_ASSERT_HANDSHAKE(ArbGrantStable, grant_valid_o, grant_ready_i, grant_o, clk_i,
+  `TN_ASSERT_HANDSHAKE(ArbGrantStable, grant_valid_q, handshake || drop, grant_q, clk_i,
                        rst_ni && !clr_i)
+  `TN_ASSERT(ArbGrantLive, !grant_valid_o || sq_pending_i[grant_o.qid[QIDX_W-1:0]], clk_i, rst_ni)
+  `TN_ASSERT(ArbClassHasCredit, !(weighted && pick_found) || (class_credit != '0), clk_i, rst_ni)
+  `TN_ASSERT(
+      ArbCountInCredit,
+      !(load && weighted) || (CREDIT_W'(count) <= class_credit && CREDIT_W'(count) <= class_weight),
+      clk_i, rst_ni)
   `TN_ASSERT(ArbGrantCount, !grant_valid_o || (grant_o.count >= 4'd1 && grant_o.count <= 4'd8),
              clk_i, rst_ni)
   `TN_ASSERT(ArbGrantInRange, !grant_valid_o || (32'(grant_o.qid) < NUM_Q), clk_i, rst_ni)

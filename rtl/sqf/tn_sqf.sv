@@ -31,6 +31,8 @@ module tn_sqf
     output logic     fdone_valid_o,
     input  logic     fdone_ready_i,
     output fdone_t   fdone_o,
+    output logic     refund_valid_o,
+    output grant_t   refund_o,
 
     // Tags
     output logic           admin_tag_avail_o,
@@ -82,6 +84,7 @@ module tn_sqf
   qid_t [ENTRIES-1:0] cqid_q;
   count_t [ENTRIES-1:0] count_q;
   count_t [ENTRIES-1:0] max_q;
+  count_t [ENTRIES-1:0] asked_q;
   logic [ENTRIES-1:0][BEAT_W-1:0] beat_q;
   // older_q[i][j]: entry j is an older fetch of the same SQ as entry i
   logic [ENTRIES-1:0][ENTRIES-1:0] older_q;
@@ -141,6 +144,33 @@ module tn_sqf
       rsv_q <= '{qid: grant_i.qid, fidx: free_fidx, max_count: grant_max};
     end
   end
+
+  // Entries granted and not reserved, cut by the tags or by tn_qtab, go back
+  // to the arbiter so that its class credits count entries fetched
+  logic   refund_valid_q;
+  grant_t refund_q;
+  count_t unused;
+
+  assign unused = asked_q[rsv_rsp_i.fidx] - rsv_rsp_i.count;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refund_valid_q <= 1'b0;
+    end else if (clr_i) begin
+      refund_valid_q <= 1'b0;
+    end else begin
+      refund_valid_q <= rsv_rsp_valid_i && (unused != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rsv_rsp_valid_i) begin
+      refund_q <= '{qid: rsv_rsp_i.qid, count: unused};
+    end
+  end
+
+  assign refund_valid_o = refund_valid_q;
+  assign refund_o = refund_q;
 
   assign rsv_valid_o = rsv_valid_q;
   assign rsv_o = rsv_q;
@@ -562,8 +592,9 @@ module tn_sqf
 
   always_ff @(posedge clk_i) begin
     if (grant_accept) begin
-      qid_q[free_fidx] <= grant_i.qid;
-      max_q[free_fidx] <= grant_max;
+      qid_q[free_fidx]   <= grant_i.qid;
+      max_q[free_fidx]   <= grant_max;
+      asked_q[free_fidx] <= grant_i.count;
     end
     if (rsp_keep) begin
       count_q[rsp_fidx] <= rsv_rsp_i.count;
@@ -578,10 +609,10 @@ module tn_sqf
   assign io_tag_avail_o = (avail_q[POOL_IO] != '0);
 
   assign idle_o = (used_q == '0) && !rsv_valid_q && !b1_valid_q && !sqe_valid_o
-      && !fdone_valid_q && !cinfo_valid_q;
+      && !fdone_valid_q && !cinfo_valid_q && !refund_valid_q;
 
   assign busy_o = rsv_valid_q || rd_out_valid || b1_valid_q || cinfo_valid_q || sqe_valid_o
-      || fdone_valid_q || done_found || (|pool_busy) || err_pulse_q;
+      || fdone_valid_q || done_found || (|pool_busy) || err_pulse_q || refund_valid_q;
 
   // ------------------------------------------------------------------
   // Checks

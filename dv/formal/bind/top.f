@@ -1,4 +1,5 @@
 -F qtab.f
+-F arb.f
 -F hif.f
 -F cq.f
 -F cmd.f

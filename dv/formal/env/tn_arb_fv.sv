@@ -1,4 +1,4 @@
-// Proof harness for tn_arb: free pending vector and grant ready
+// Proof harness for tn_arb: free pending vector, grant ready and credit returns
 module tn_arb_fv
   import tn_pkg::*;
 (
@@ -8,7 +8,9 @@ module tn_arb_fv
     input arb_cfg_t             arb_cfg_i,
     input logic     [NUM_Q-1:0] sq_pending_i,
     input prio_e    [NUM_Q-1:0] sq_prio_i,
-    input logic                 grant_ready_i
+    input logic                 grant_ready_i,
+    input logic                 refund_valid_i,
+    input grant_t               refund_i
 );
 
   logic   busy;
@@ -30,16 +32,18 @@ module tn_arb_fv
   );
 
   tn_arb u_arb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .clr_i        (clr_i),
-      .busy_o       (busy),
-      .arb_cfg_i    (arb_cfg_i),
-      .sq_pending_i (sq_pending_i),
-      .sq_prio_i    (sq_prio_i),
-      .grant_valid_o(grant_valid),
-      .grant_ready_i(grant_ready_i),
-      .grant_o      (grant)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clr_i         (clr_i),
+      .busy_o        (busy),
+      .arb_cfg_i     (arb_cfg_i),
+      .sq_pending_i  (sq_pending_i),
+      .sq_prio_i     (sq_prio_i),
+      .grant_valid_o (grant_valid),
+      .grant_ready_i (grant_ready_i),
+      .grant_o       (grant),
+      .refund_valid_i(refund_valid_i),
+      .refund_i      (refund_i)
   );
 
   tn_arb_turn_chk u_turn_chk (

@@ -38,6 +38,9 @@ module tn_sqf_fv
   logic busy, idle, grant_ready, rsv_valid, fdone_valid, admin_tag_avail, io_tag_avail;
   rsv_req_t rsv;
   fdone_t fdone;
+  // Credit returns to the arbiter are not part of the tag proof
+  logic refund_valid;
+  grant_t refund;
   logic [TAG_W:0] tags_inflight;
   logic hrd_valid, hrdb_ready, sqe_valid, cinfo_valid, tag_free_ready, evt_sqe_rd_err;
   hrd_req_t hrd;
@@ -126,6 +129,8 @@ module tn_sqf_fv
       .fdone_valid_o    (fdone_valid),
       .fdone_ready_i    (fdone_ready_i),
       .fdone_o          (fdone),
+      .refund_valid_o   (refund_valid),
+      .refund_o         (refund),
       .admin_tag_avail_o(admin_tag_avail),
       .io_tag_avail_o   (io_tag_avail),
       .tags_inflight_o  (tags_inflight),

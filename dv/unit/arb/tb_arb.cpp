@@ -55,7 +55,10 @@ struct Bench {
   unsigned avail[2] = {ADMIN_TAGS, IO_TAGS};
   unsigned fetches = 0;
   bool rsv_waiting = false;
-  unsigned rsv_qid = 0, rsv_max = 0;
+  unsigned rsv_qid = 0, rsv_max = 0, rsv_asked = 0;
+  // Entries granted and not fetched, returned the cycle after the reply
+  bool refund_valid = false;
+  unsigned refund_qid = 0, refund_count = 0;
   bool rsv_taken_last = false;
   unsigned host_lat_min = 20, host_lat_max = 60;
   unsigned backend_lat_min = 10, backend_lat_max = 40;
@@ -134,6 +137,8 @@ struct Bench {
   void reset() {
     dut->clr_i = 0;
     dut->grant_ready_i = 0;
+    dut->refund_valid_i = 0;
+    dut->refund_i = 0;
     to_port(dut->sq_pending_i, Bits(NUM_Q));
     configure(cfg);
     pulse_reset(*dut);
@@ -215,6 +220,7 @@ struct Bench {
     rsv_waiting = true;
     rsv_qid = qid;
     rsv_max = max;
+    rsv_asked = count;
   }
 
   // tn_qtab takes a reserve every other cycle and answers it 3 cycles later
@@ -225,13 +231,20 @@ struct Bench {
     }
     rsv_waiting = false;
     rsv_taken_last = true;
-    unsigned qid = rsv_qid, max = rsv_max;
-    events.emplace(run.cycle + 3, [this, qid, max] { reply(qid, max); });
+    unsigned qid = rsv_qid, max = rsv_max, asked = rsv_asked;
+    events.emplace(run.cycle + 3, [this, qid, max, asked] { reply(qid, max, asked); });
   }
 
-  void reply(unsigned qid, unsigned max) {
+  void reply(unsigned qid, unsigned max, unsigned asked) {
     Sq& s = sq[qid];
     unsigned count = std::min(max, s.entries);
+    if (count < asked) {
+      events.emplace(run.cycle + 1, [this, qid, asked, count] {
+        refund_valid = true;
+        refund_qid = qid;
+        refund_count = asked - count;
+      });
+    }
     s.granted = false;
     s.entries -= count;
     unsigned pool = pool_of(qid);
@@ -257,6 +270,12 @@ struct Bench {
       p.set(q, 1, now[q]);
     }
     to_port(dut->sq_pending_i, p);
+    dut->refund_valid_i = refund_valid;
+    Bits r(L_GRANT.width);
+    r.set(L_GRANT, "qid", refund_qid);
+    r.set(L_GRANT, "count", refund_count);
+    to_port(dut->refund_i, r);
+    refund_valid = false;
     bool ready = !fetch_en || (fetches < FETCH_ENTRIES && !rsv_waiting);
     dut->grant_ready_i = ready && run.chance(ready_percent);
     dut->eval();
@@ -383,6 +402,34 @@ void test_low_weight(Bench& b) {
   b.settle();
 }
 
+// SQs that hold 1 to 3 entries at a time, so most grants come back short
+void test_short_sqs(Bench& b) {
+  Config c;
+  c.wrr = true;
+  c.burst_log2 = 3;
+  c.weight[0] = 8;
+  c.weight[1] = 4;
+  c.weight[2] = 2;
+  b.cfg = c;
+  b.make_queues(96, false, three_classes);
+  auto refill = [&b] {
+    for (unsigned q = 1; q <= 96; q++) {
+      if (!b.sq[q].entries && b.run.chance(20)) b.sq[q].entries = unsigned(b.run.range(1, 3));
+    }
+  };
+  for (unsigned i = 0; i < 2000; i++) {
+    refill();
+    b.step();
+  }
+  b.clear_counts();
+  for (unsigned i = 0; i < 30000; i++) {
+    refill();
+    b.step();
+  }
+  b.check_shares(0.1);
+  b.settle();
+}
+
 // Every burst against weights above, at and below it
 void test_burst_weights(Bench& b) {
   static const unsigned weights[][3] = {{8, 4, 2}, {3, 2, 1}, {1, 1, 1}, {16, 2, 1}, {32, 16, 8}, {5, 7, 3}};
@@ -435,6 +482,7 @@ void restart(Bench& b, bool hard) {
     b.forget();
   }
   b.events.clear();
+  b.refund_valid = false;
   b.rsv_waiting = false;
   b.rsv_taken_last = false;
   b.fetches = 0;
@@ -487,6 +535,8 @@ int main(int argc, char** argv) {
   const std::string& t = run.test;
   if (t == "low_weight") {
     test_low_weight(b);
+  } else if (t == "short_sqs") {
+    test_short_sqs(b);
   } else if (t == "burst_weights") {
     test_burst_weights(b);
   } else if (t == "tag_starved") {

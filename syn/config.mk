@@ -75,4 +75,9 @@ export MACRO_PLACE_HALO = 2 2
 # and detailed routing still takes a picosecond or two from short paths, so
 # we repair with a margin. At 20 ps the repair hits the flow's buffer limit
 # on the small units, whose inputs mostly go straight into flops.
-export HOLD_SLACK_MARGIN ?= 5
+# In tn_prp the clock of the entry RAM tiles comes over a long wire that
+# detailed routing made about 15 ps slower than the global route had it, and
+# the flop to tile address paths then failed hold at BC by up to 10 ps, so
+# tn_prp is repaired with 20 ps.
+HOLD_MARGIN_UNITS = prp
+export HOLD_SLACK_MARGIN ?= $(if $(filter $(TN_UNIT),$(HOLD_MARGIN_UNITS)),20,5)

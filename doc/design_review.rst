@@ -346,3 +346,115 @@ fault.
        invariants run as assertions in simulation.
      - ``make formal`` (``cq_cpl_once``, ``cq_cpl_once_steady``,
        ``cmd_tag_life``, ``qtab_cq_slot``), Formal proofs (Depths)
+
+Tests at the limits, against resets and against free peers
+----------------------------------------------------------
+
+New top-level tests held the block at its specified limits, swept MSI-X
+masks against every reset, combined faults, and let the peers use every
+freedom the interface specification leaves them. A read of tn_dma and
+tn_cmd added unit and top-level tests of its own. These cases came out of
+them. Each was fixed with the tests named here, which fail on the RTL
+before the fix unless the row says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 10 30 14
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - TR-1
+     - Weighted round robin with a burst of 8 (AB 3), weights 8, 4 and 2
+       and every SQ full. Each grant took 8 entries whatever credit its
+       class had left, so each class got one grant of 8 a round and the
+       shares came out near a third each instead of 0.571, 0.286 and
+       0.143. Entries cut by tn_sqf for want of tags were charged too.
+     - wrong shares (Arbitration feature)
+     - A weighted grant's count is the smallest of the burst, the class
+       credit and the class weight, all from registers. tn_sqf returns the
+       entries granted but not reserved on the new ``refund`` channel, and
+       tn_arb adds them back to the SQ's class.
+     - ``limits_wrr_low_weight``, unit ``arb/low_weight``,
+       ``arb/short_sqs``, ``arb/burst_weights``, formal ``arb_turn``
+       (``ArbCountInWeight``)
+   * - TR-2
+     - Weighted round robin with a burst of 2, a back end that answers
+       after 30,000 cycles and every tag in use. The pick made ahead
+       reached tn_sqf after the last tag had gone and became a zero
+       reserve, but the class pointer and credits had already moved, so
+       low-class SQs 6, 12 and so on to 126 always got the empty grant and
+       read no SQE for 390,000 cycles.
+     - starvation
+     - A grant is shown only while its SQ is pending, and a grant that is
+       withdrawn puts the pointer and credits back. An admin grant under
+       weighted round robin no longer moves the urgent class pointer, which
+       it had reset to SQ 0.
+     - ``limits_wrr_slow_backend``, unit ``arb/tag_starved``,
+       ``arb/random_rr``, ``arb/random_wrr``, formal ``arb_turn``
+       (``ArbTakenPending``, ``ArbTurn``)
+   * - TR-3
+     - An SQE read of eight entries on SQ 2 whose last beat (15) has
+       DECERR and whose other beats are OKAY. Entries 0 to 6 ran and
+       completed with status 0, although the entries of a read that ends
+       in error must never complete.
+     - wrong completion
+     - tn_sqf holds every read's beats in an SQE buffer (two 128 x 256-bit
+       RAMs) and hands its SQEs to tn_cmd only after a clean last beat,
+       3 cycles after it. A failed read returns every tag it reserved, and
+       its fetch-done keeps the full count, so the SQ head moves as before.
+     - ``errmix_sqe_beats``, unit ``sqf/err_last_beat``,
+       ``sqf/err_mid_beat``, ``sqf/err_first_beat``,
+       ``sqf/err_older_read``, ``sqf/err_younger_read``, formal
+       ``sqf_tag_life``
+   * - TR-4
+     - Vectors 1 and 2 are pending under the function mask, which falls,
+       and an FLR begins four cycles later. A third MSI-X write has its AW
+       handshake after the FLR began, so tn_irq handed a message over
+       during the reset.
+     - protocol (request after an FLR began)
+     - ``stop_i`` of tn_irq joins the head check of its message queue from
+       the reset's first cycle. A release dropped there sets its PBA bit
+       again, and a CQE message dropped there is lost, as the reset drops
+       its completion anyway.
+     - ``msix_flr_third_message``, unit ``irq/stop_release``,
+       ``irq/stop_cqe``, ``irq/stop_flr``, formal ``irq_msg_order``
+       (``NoHandOffWhileStopped``)
+   * - TR-5
+     - An FLR of a disabled controller (CSTS.RDY 0). The tn_irq stop
+       (ready and completions off) stayed low, so a vector unmasked during
+       the FLR sent its release before the clear.
+     - protocol
+     - tn_ctl decodes ``reset_active_o`` from its sequencer state, and it
+       drives ``stop_i`` of tn_irq.
+     - ``msix_flr_disabled``
+   * - TR-6
+     - A vector is unmasked during a controller reset, and its release is
+       sent after the clear and before the next enable. The specification
+       did not say whether that is allowed.
+     - specification gap
+     - The interface specification (Controller reset and FLR) now allows
+       releases of pending bits from the clear on, as at any other time,
+       and no message built from a CQE until the next enable. The
+       testbench rule follows it exactly.
+     - ``msix_unmask_sweep_cc`` (passes on the RTL before as well)
+   * - TR-7
+     - A back end that takes no new descriptor while one of its responses
+       waits. A read response waits in tn_cmd for its dgo, the dgo for the
+       c2h planner, the planner for a host write behind an h2c event, and
+       that event for the descriptor port. Every command stopped.
+     - hang
+     - tn_dma takes every dgo in the cycle it is valid, into a queue of
+       one entry per slot (128 x 7 bits), so a back-end response never
+       waits for the data mover.
+     - ``review_desc_waits_rsp``, unit ``dma/dgo_under_event_hold``
+   * - TR-8
+     - A 2 MiB Read holds all 128 slots at the back end, and 1,000 Flushes
+       follow with every answer held. 1,128 descriptors are out, and the
+       tn_cmd assertion that bounded them by the 1,024 tags stopped the
+       simulation.
+     - false check (no effect on the netlist)
+     - The bound is one descriptor per slot plus one per I/O tag.
+     - ``be_desc_over_tags``

@@ -188,10 +188,10 @@ constraints.
 | The SQE window (MB_SEL) shows the stored SQE of any tag, also one left from before a reset. | Only firmware reads the window, and the command context RAM is not cleared by a reset. Transfers and completions for such a tag are refused. |
 | A firmware transfer request can wait more than 64,000 cycles behind I/O data moves on a slow host (`mbox_misuse_mix` seeds 50 and 52, outside the suite). | Firmware transfers share the data mover with I/O, and the specification gives no bound for them. |
 | `collide_msix_head` reaches the tn_irq cover point RequestWithdrawn through the timing of a read's data bursts against a CQE. | A change of tn_dma or buffer timing can move that window. `make coverage` then fails on the cover point instead of passing. |
-| The reference model judges MSI-X messages one by one only in the masking tests, with coalescing off, and no test sweeps a mask against a controller reset or FLR. | The other tests check MSI-X through the environment's scoreboard rules only. |
+| The reference model judges MSI-X messages one by one with coalescing off in the masking tests and the reset sweeps, and with coalescing on in the coalescing tests and mix_random, except for a vector from its mask until a whole timer has passed after the unmask. | Messages held under a mask with coalescing on, and their release, are checked by the environment's scoreboard rules only. The specification gives no bound from a CQE to its message, so a message lost at a controller reset or FLR is judged only at settle points before and after the reset. |
 | A stray host R or B beat that arrives while the instance is quiesced (Q_STOPPED) is taken but not reported. | tn_hif's clock is stopped while its ready outputs stay high, and host R and B valids are not wake sources. |
 | While the buffer write channel is held, a Read or Dataset Management command fetched behind a write still waits for the channel to move. Flush and Write Zeroes pass the stalled write on their own path (`dispatch_under_write_hold`). | PRP records of all data commands come from tn_prp in one order, so the chunk sequencer takes data commands in order, and the write chunks ahead wait for tn_dma, whose chunk table stays full while buffer writes are held. |
-| Most cross-unit invariants are proved by bounded checks. The MSI-X-after-CQE rule of tn_irq, the reserve bound, the host write order of tn_hif and the tag rules of tn_sqf hold at every depth, the last with at most four fetches open. | The tag-life argument joins the complete tn_sqf proof with tn_cmd, tn_cq and tn_qtab proofs of depth 10 to 16 and holds to 10 cycles, which does not reach a back-end completion or a data move. Another attempt at complete proofs of those three did not close: k-induction over tn_cq stage invariants on its steady path, and PDR on the other two. Formal proofs (Depths) gives each depth, what it covers and the attempts. |
+| Most cross-unit invariants are proved by bounded checks. The MSI-X-after-CQE rule of tn_irq, the reserve bound, the host write order of tn_hif and the tag rules of tn_sqf hold at every depth, the last with at most four fetches open. | The tag-life argument joins the complete tn_sqf proof with tn_cmd, tn_cq and tn_qtab proofs of depth 10 to 16 and holds to 10 cycles, which does not reach a back-end completion or a data move. Another attempt at complete proofs of those three did not close: k-induction over tn_cq stage invariants on its steady path, and PDR on the other two. The tn_cmd harness ties the Abort slots to idle, so no proof covers the Abort and cancel-one paths, and the tn_sqf harness holds every grant until it is taken, although tn_arb may now withdraw one. Formal proofs (Depths) gives each depth, what it covers and the attempts. |
 | A CQE's SQHD covering its own entry rests on a pipeline margin of one cycle. | The fetch-done reaches the queue table two cycles after the last beat and tn_cq reads the head at least two cycles after it takes the completion. A checker bound into every top-level test asserts the rule. |
 | One CQ drains one parked entry per pipeline round trip (about 7 cycles). | Drain rate only. Drain-ready CQs take turns. |
 | Entries reserved but not yet read when fetch stops (shutdown, reset) are dropped. | They are recovered only by the next controller clear. |
@@ -200,3 +200,6 @@ constraints.
 | A coalescing timer can fire up to 512 ticks late with a very small COAL_TICK and a stalled host. | Stamps are 9 bits. |
 | Two mutant proofs are not eqy or mcy runs: m07 uses Yosys equivalence passes at the `TN_SMALL` sizes, and m08 and m30 a SymbiYosys miter under the read channel rules. | eqy cuts at every matched flop, and the m07 fault is masked by a second flop (the partition of `irq_valid_o` fails there). eqy takes no assumptions, which m08 and m30 need. |
 | The read beat buffers of tn_hif take 55 register-file macros (32 KiB for tn_dma alone). | Data reads must cover 1,000 cycles of host latency at full rate with R never held, so tn_dma's buffer holds all 64 reads of 16 beats. |
+| Host-to-buffer moves run at about half rate when the host and buffer addresses differ modulo 32 bytes and the host interleaves the beats of different reads: 0.508 host beats a cycle for 4 KiB writes at a PRP1 offset of 4, against 1.000 at offset 0 (`test`, unit dma/h2c_rate_offset), and 2 MiB writes at unaligned offsets moved 0.41 to 0.45 payload beats a cycle against 0.53 aligned (limits_mdts_queues). | The slot writer of tn_dma_h2c keeps one carry and flushes it when the next beat belongs to another read. A carry per read tracker (64 x 289 bits) would remove it. The throughput targets are set for 128 KiB transfers, which the tests run page aligned. |
+| Under weighted round robin the shares follow the weights over many rounds, not within each round. | Entries that tn_sqf could not reserve go back to their class as a refund, and a refund that arrives after the credits were reloaded counts in the next round. A refund to a class with nothing pending is lost at the reload. |
+| The unit testbenches of tn_arb, tn_dma, tn_irq and tn_sqf were written together with this release's fixes of those units, after reading their RTL. | The top-level tests at the limits, of faults in combination, of the port rules and of MSI-X against resets were written from the interface specification alone, without reading the RTL. review_desc_waits_rsp and be_desc_over_tags came from a read of the RTL. |

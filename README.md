@@ -141,10 +141,10 @@ uniform from 200 to 1,000 cycles in every top-level test.
 | SymbiYosys tasks at 4 queues and 16 tags | 21 of 21 pass: 5 proofs for every depth, 7 bounded at 8 to 16 cycles, 9 covers | the first three invariants proved | `formal` |
 | RTL line and branch coverage | 99.0%, 98.3% | 90% of lines and branches | `coverage` |
 | cover points hit | 42 of 42 | all | `coverage` |
-| worst setup slack, slow corner, before placement | +169.0 ps, no failing endpoint | 0 | `synth` |
-| cells, area (macros included) | 318,273, 95,732 um2 | | `synth` |
+| worst setup slack, slow corner, before placement | +176.1 ps, no failing endpoint | 0 | `synth` |
+| cells, area (macros included) | 326,979, 98,419 um2 | | `synth` |
 | control outputs unknown after reset from X | 0 of 200 cycles, and no flop with reset or clock gate enable unknown | 0 | `synth` (gl_reset_check) |
-| gate-level Write and Read with CQEs and MSI-X | pass, 883 cycles | pass | `gl_test` |
+| gate-level Write and Read with CQEs and MSI-X | pass, 888 cycles | pass | `gl_test` |
 | mutants killed or proved equivalent | 30 of 30 (26 killed, 4 proved), none waived | 30, at most two waived | `mutants` |
 
 The payload figures count payload beats per clock cycle over the middle of

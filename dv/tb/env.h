@@ -146,6 +146,7 @@ class Env {
   uint64_t msix_pending_cqe[NUM_QUEUES]{};  // messages owed, one per CQE
   bool msix_held[NUM_QUEUES]{};             // one message owed from a mask
   uint64_t msix_count[NUM_QUEUES]{};
+  uint64_t reap_msix_seen_[NUM_QUEUES]{}, reap_polled_[NUM_QUEUES]{};
   bool check_reset_ports = false;  // port levels checked while rst_ni is low
   uint64_t reset_cycles_checked = 0;
   bool strict_msix = true;           // one message per CQE, with coalescing off
@@ -818,6 +819,22 @@ class Env {
     co_return true;
   }
 
+  // A host that reads a CQ with IEN set only after a message on its vector,
+  // and polls the others every reap_poll cycles
+  bool reap_on_msix = false;
+  uint64_t reap_poll = 20000;
+  bool msix_says(unsigned q) {
+    HostCq& h = cq[q];
+    if (h.ien && msix_count[h.vector] != reap_msix_seen_[q]) {
+      reap_msix_seen_[q] = msix_count[h.vector];
+      reap_polled_[q] = now;
+      return true;
+    }
+    if (now - reap_polled_[q] < reap_poll) return false;
+    reap_polled_[q] = now;
+    return true;
+  }
+
   // Host reaper: consumes posted entries and rings CQ head doorbells
   Task<> reaper() {
     unsigned gen = reset_gen;
@@ -826,7 +843,10 @@ class Env {
       if (gen != reset_gen) gen = reset_gen;
       for (unsigned q = 0; q < NUM_QUEUES; q++) {
         HostCq& h = cq[q];
+        // Messages that came while nothing was left to read are used up
+        if (reap_on_msix && h.exists && h.reaped == h.posted) reap_msix_seen_[q] = msix_count[h.vector];
         if (!h.exists || !h.reap || h.reaped == h.posted) continue;
+        if (reap_on_msix && !msix_says(q)) continue;
         unsigned n = 0;
         while (h.reaped < h.posted) {
           uint32_t dw3 = host.mem.rd32(h.base + 16ull * h.head + 12);
@@ -1721,7 +1741,12 @@ class Env {
     TB_CHECK(buf.idle(), "buffer transactions left open");
     co_await coal_settle();
     if (strict_msix) {
-      co_await cycles(200);
+      // A message may still wait behind a held AWREADY or B, so the 200
+      // cycles count once the host write port has nothing left
+      uint64_t t1 = now;
+      co_await until([this, t1] {
+        return (now - t1 >= 200 && host.idle() && !top->m_host_awvalid_o) || now - t1 > 20000;
+      });
       for (unsigned v = 0; v < NUM_QUEUES; v++)
         TB_CHECK(msix_pending_cqe[v] == 0 && (!msix_held[v] || msix_masked[v]),
                  "vector %u has a CQE with no MSI-X after it", v);

@@ -23,6 +23,8 @@ struct HostRead {
   int fault_beat = -1;  // the only beat that carries resp, or every beat when negative
   uint64_t issued = 0;
   uint64_t fault_at = 0;  // cycle the first faulty beat was taken
+  uint64_t ar_seq = 0;    // ARs taken up to and including this one
+  uint64_t writes_before = 0;  // AWs taken before this read
 };
 
 struct HostWrite {
@@ -33,6 +35,25 @@ struct HostWrite {
   uint64_t aw_cycle = 0;
   uint64_t presented = 0;  // cycle AWVALID rose
   uint64_t cycle = 0;
+};
+
+// Ready or valid held back in runs of 1 to max cycles, started with a
+// chance of rate per cycle. Draws nothing while max is 0, so a test that
+// leaves it off keeps its random stream.
+struct Stall {
+  double rate = 0.0;
+  unsigned max = 0;
+  unsigned left = 0;
+  bool step() {
+    if (!max) return false;
+    if (left) {
+      left--;
+      return true;
+    }
+    if (!chance(rate)) return false;
+    left = urand(1, max) - 1;
+    return true;
+  }
 };
 
 // Payload held while valid and not ready
@@ -63,6 +84,21 @@ class HostAxi {
   double bp = 0.0;  // chance a ready or valid is held back in a cycle
   bool hold_ar = false;  // ARREADY held low
   bool hold_aw = false;  // AWREADY held low
+  // Peer freedoms, each off by default
+  Stall ar_stall, aw_stall, w_stall, r_stall, b_stall;
+  bool ar_waits_r = false;    // ARREADY low while an R beat is due or valid
+  bool aw_waits_b = false;    // AWREADY low while any write has not had its B taken
+  bool aw_waits_w = false;    // AWREADY low until WVALID is high (AXI allows it)
+  bool r_newest_first = false;  // serve the ID whose read was taken last
+  // R of a read held until every write taken before it has had its B taken,
+  // as a PCIe read may not pass a posted write
+  bool reads_wait_writes = false;
+  // R held until a later AR is taken, or for r_batch_wait cycles past due
+  bool r_waits_ar = false;
+  unsigned r_batch_wait = 2000;
+  // B held until a later AW is taken, or for b_batch_wait cycles past due
+  bool b_waits_aw = false;
+  unsigned b_batch_wait = 2000;
   std::function<HResp(uint64_t addr)> inject;
   // Beat of a failed read that carries the fault, -1 for all of them
   std::function<int(const HostRead&)> inject_beat;
@@ -129,6 +165,8 @@ class HostAxi {
     rq_.clear();
     awq_.clear();
     bq_.clear();
+    bq_aw_.clear();
+    b_taken_ = aw_count_;
     r_valid_ = r_stray_ = false;
     b_valid_ = b_stray_ = false;
     stray_r = stray_b = stray_r_busy = stray_b_busy = 0;
@@ -170,6 +208,9 @@ class HostAxi {
       TB_CHECK((start >> 12) == (end >> 12), "host AR crosses 4 KiB at %llx len %u", (unsigned long long)r.addr, r.len);
       TB_CHECK(r.id < 64, "host ARID %u", r.id);
       late_read(now, r.addr);
+      ar_count_++;
+      r.ar_seq = ar_count_;
+      r.writes_before = aw_count_;
       ar_log_.push_back({now, r.addr});
       if (ar_log_.size() > 256) ar_log_.pop_front();
       r.resp = inject ? inject(r.addr) : HResp::OK;
@@ -213,6 +254,7 @@ class HostAxi {
       w.aw_cycle = now;
       w.presented = aw_since_;
       aw_up_ = false;
+      aw_count_++;
       uint64_t start = w.addr & ~31ull;
       uint64_t end = start + 32ull * (w.len + 1) - 1;
       TB_CHECK(w.len <= 7, "host AW len %u above 8 beats", w.len);
@@ -249,6 +291,8 @@ class HostAxi {
     } else if (b_valid_ && t->m_host_bready_o) {
       b_valid_ = false;
       bq_.pop_front();
+      bq_aw_.pop_front();
+      b_taken_++;
     }
   }
 
@@ -258,13 +302,19 @@ class HostAxi {
     ready_ar_ = !hold_ar && !chance(bp);
     ready_aw_ = !hold_aw && !chance(bp);
     ready_w_ = !chance(bp);
+    if (ar_stall.step()) ready_ar_ = false;
+    if (aw_stall.step()) ready_aw_ = false;
+    if (w_stall.step()) ready_w_ = false;
+    if (ar_waits_r && (r_valid_ || beat_due(now))) ready_ar_ = false;
+    if (aw_waits_b && (!awq_.empty() || !bq_.empty())) ready_aw_ = false;
+    if (aw_waits_w && !t->m_host_wvalid_o) ready_aw_ = false;
     t->m_host_arready_i = ready_ar_;
     t->m_host_awready_i = ready_aw_;
     t->m_host_wready_i = ready_w_;
 
     if (!r_valid_ && stray_r) pick_stray();
     if (!r_valid_ && stray_r_busy) pick_busy_stray();
-    if (!r_valid_ && !chance(bp)) pick_beat(now);
+    if (!r_valid_ && !chance(bp) && !r_stall.step()) pick_beat(now);
     t->m_host_rvalid_i = r_valid_;
     if (r_valid_) {
       beat_to(t->m_host_rdata_i, r_beat_);
@@ -282,7 +332,8 @@ class HostAxi {
       b_valid_ = b_stray_ = true;
       b_stray_id_ = urand(1, 63);
     }
-    if (!b_valid_ && !bq_.empty() && bq_.front().first <= now && !chance(bp)) b_valid_ = true;
+    if (!b_valid_ && !bq_.empty() && bq_.front().first <= now && !chance(bp) && !b_stall.step() && b_free(now))
+      b_valid_ = true;
     t->m_host_bvalid_i = b_valid_;
     t->m_host_bid_i = b_stray_ ? b_stray_id_ : 0;
     t->m_host_bresp_i = b_valid_ && !b_stray_ ? bq_.front().second : 0;
@@ -329,12 +380,30 @@ class HostAxi {
     r_valid_ = r_stray_ = r_stray_busy_ = true;
   }
 
+  // A read whose beats may go out now
+  bool eligible(const HostRead& r, uint64_t now) const {
+    if (r.due > now || (hold_read && hold_read(r.addr))) return false;
+    if (reads_wait_writes && b_taken_ < r.writes_before) return false;
+    return !r_waits_ar || ar_count_ > r.ar_seq || now >= r.due + r_batch_wait;
+  }
+  bool beat_due(uint64_t now) const {
+    for (auto& [id, q] : rq_)
+      if (!q.empty() && eligible(q.front(), now)) return true;
+    return false;
+  }
+  bool b_free(uint64_t now) const {
+    return !b_waits_aw || aw_count_ > bq_aw_.front() || now >= bq_.front().first + b_batch_wait;
+  }
+
   void pick_beat(uint64_t now) {
     std::vector<unsigned> ready;
     for (auto& [id, q] : rq_)
-      if (!q.empty() && q.front().due <= now && !(hold_read && hold_read(q.front().addr))) ready.push_back(id);
+      if (!q.empty() && eligible(q.front(), now)) ready.push_back(id);
     if (ready.empty()) return;
     unsigned id = ready[urand(0, ready.size() - 1)];
+    if (r_newest_first)
+      for (unsigned k : ready)
+        if (rq_[k].front().issued > rq_[id].front().issued) id = k;
     HostRead& r = rq_[id].front();
     uint64_t a = (r.addr & ~31ull) + 32ull * r.beat;
     mem.read(a, r_beat_.data(), 32);
@@ -374,12 +443,15 @@ class HostAxi {
     uint64_t due = now + urand(wlat_min, wlat_max);
     if (!bq_.empty() && bq_.back().first > due) due = bq_.back().first;
     bq_.push_back({due, resp});
+    bq_aw_.push_back(aw_count_);
     if (on_write) on_write(w);
   }
 
   std::map<unsigned, std::deque<HostRead>> rq_;
   std::deque<HostWrite> awq_;
   std::deque<std::pair<uint64_t, uint8_t>> bq_;
+  std::deque<uint64_t> bq_aw_;  // AWs taken when each write finished
+  uint64_t ar_count_ = 0, aw_count_ = 0, b_taken_ = 0;
   bool ready_ar_ = false, ready_aw_ = false, ready_w_ = false;
   bool aw_up_ = false;
   uint64_t aw_since_ = 0;

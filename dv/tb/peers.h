@@ -17,6 +17,16 @@ class BufAxi {
   unsigned lat_min = 2, lat_max = 40;
   double bp = 0.0;
   bool hold_write = false;  // AWREADY and WREADY low while set
+  // Peer freedoms, each off by default
+  Stall ar_stall, aw_stall, w_stall, r_stall, b_stall;
+  bool aw_waits_b = false;          // AWREADY low while any write has not had its B taken
+  bool aw_waits_w = false;          // AWREADY low until WVALID is high
+  bool reads_wait_writes = false;   // R of a read held while a write taken before it is open
+  bool writes_wait_reads = false;   // AWREADY and WREADY low while any read is open
+  bool newest_first = false;        // R and B serve the ID whose burst was taken last
+  // B held until a later AW is taken, or for b_batch_wait cycles past due
+  bool b_waits_aw = false;
+  unsigned b_batch_wait = 500;
   std::function<bool(uint64_t addr, bool write)> inject_err;
   // An error response taken: the first R beat of a failed read, or its B
   std::function<void(uint64_t addr, bool write)> on_err;
@@ -25,12 +35,12 @@ class BufAxi {
   explicit BufAxi(Vtn_top* t) : top(t) {}
 
   bool idle() const { return rq_.empty() && awq_.empty() && bq_.empty() && wq_.empty() && !r_valid_ && !b_valid_; }
-
   void reset() {
     rq_.clear();
     awq_.clear();
     wq_.clear();
     bq_.clear();
+    open_writes_.clear();
     r_valid_ = b_valid_ = false;
     ar_hold_.reset();
     aw_hold_.reset();
@@ -50,6 +60,8 @@ class BufAxi {
 
     if (t->m_buf_arvalid_o && ready_ar_) {
       Burst b{(unsigned)t->m_buf_arid_o, t->m_buf_araddr_o, (unsigned)t->m_buf_arlen_o, now + urand(lat_min, lat_max)};
+      b.taken = now;
+      b.aw_seq = aw_count_;
       check_burst("AR", b, t->m_buf_arsize_o, t->m_buf_arburst_o);
       b.err = inject_err && inject_err(b.addr, false);
       auto& q = rq_[b.id];
@@ -68,6 +80,9 @@ class BufAxi {
     }
     if (t->m_buf_awvalid_o && ready_aw_) {
       Burst b{(unsigned)t->m_buf_awid_o, t->m_buf_awaddr_o, (unsigned)t->m_buf_awlen_o, 0};
+      b.taken = now;
+      b.aw_seq = ++aw_count_;
+      open_writes_.insert(b.aw_seq);
       check_burst("AW", b, t->m_buf_awsize_o, t->m_buf_awburst_o);
       b.err = inject_err && inject_err(b.addr, true);
       awq_.push_back(b);
@@ -95,6 +110,7 @@ class BufAxi {
     if (b_valid_ && t->m_buf_bready_o) {
       auto& q = bq_[b_id_];
       if (q.front().err && on_err) on_err(q.front().addr, true);
+      open_writes_.erase(q.front().aw_seq);
       q.pop_front();
       if (q.empty()) bq_.erase(b_id_);
       b_valid_ = false;
@@ -106,12 +122,23 @@ class BufAxi {
     ready_ar_ = !chance(bp);
     ready_aw_ = !chance(bp) && !hold_write;
     ready_w_ = !chance(bp) && !hold_write;
+    bool writes_open = !awq_.empty() || !bq_.empty() || b_valid_;
+    bool reads_open = !rq_.empty() || r_valid_;
+    if (ar_stall.step()) ready_ar_ = false;
+    if (aw_stall.step()) ready_aw_ = false;
+    if (w_stall.step()) ready_w_ = false;
+    if (aw_waits_b && writes_open) ready_aw_ = false;
+    if (aw_waits_w && !t->m_buf_wvalid_o) ready_aw_ = false;
+    if (writes_wait_reads && reads_open) ready_aw_ = ready_w_ = false;
     t->m_buf_arready_i = ready_ar_;
     t->m_buf_awready_i = ready_aw_;
     t->m_buf_wready_i = ready_w_;
 
-    if (!r_valid_ && !chance(bp)) {
-      auto id = pick(rq_, now);
+    if (!r_valid_ && !chance(bp) && !r_stall.step()) {
+      // With reads_wait_writes, aw_count holds a read back until every write
+      // with aw_seq up to the read's own is answered
+      uint64_t oldest = open_writes_.empty() ? UINT64_MAX : *open_writes_.begin();
+      auto id = pick(rq_, now, newest_first, 0, 0, reads_wait_writes ? oldest : 0);
       if (id >= 0) {
         Burst& b = rq_[id].front();
         mem.read(b.addr + 32ull * b.beat, r_beat_.data(), 32);
@@ -129,8 +156,8 @@ class BufAxi {
       t->m_buf_rresp_i = r_resp_;
     }
 
-    if (!b_valid_ && !chance(bp)) {
-      auto id = pick(bq_, now);
+    if (!b_valid_ && !chance(bp) && !b_stall.step()) {
+      auto id = pick(bq_, now, newest_first, b_waits_aw ? aw_count_ : 0, b_batch_wait);
       if (id >= 0) {
         b_id_ = id;
         b_resp_ = bq_[id].front().err ? 2 : 0;
@@ -150,6 +177,7 @@ class BufAxi {
     uint64_t due;
     unsigned beat = 0;
     bool err = false;
+    uint64_t taken = 0, aw_seq = 0;
   };
   struct WBeat {
     Beat data;
@@ -165,16 +193,28 @@ class BufAxi {
              (unsigned long long)b.addr);
   }
 
-  static int pick(std::map<unsigned, std::deque<Burst>>& m, uint64_t now) {
+  // With aw_count set, a B waits for a later AW or for batch_wait cycles
+  // With oldest_write set, a read waits for every write taken before it
+  static int pick(std::map<unsigned, std::deque<Burst>>& m, uint64_t now, bool newest = false, uint64_t aw_count = 0,
+                  unsigned batch_wait = 0, uint64_t oldest_write = 0) {
     std::vector<unsigned> ready;
     for (auto& [id, q] : m)
-      if (!q.empty() && q.front().due <= now) ready.push_back(id);
+      if (!q.empty() && q.front().due <= now &&
+          (!aw_count || aw_count > q.front().aw_seq || now >= q.front().due + batch_wait) &&
+          (!oldest_write || oldest_write > q.front().aw_seq))
+        ready.push_back(id);
     if (ready.empty()) return -1;
-    return ready[urand(0, ready.size() - 1)];
+    unsigned id = ready[urand(0, ready.size() - 1)];
+    if (newest)
+      for (unsigned k : ready)
+        if (m[k].front().taken > m[id].front().taken) id = k;
+    return id;
   }
 
   std::map<unsigned, std::deque<Burst>> rq_, bq_;
   std::deque<Burst> awq_;
+  uint64_t aw_count_ = 0;
+  std::set<uint64_t> open_writes_;  // aw_seq of writes whose B is not yet taken
   std::deque<WBeat> wq_;
   bool ready_ar_ = false, ready_aw_ = false, ready_w_ = false;
   bool r_valid_ = false, r_last_ = false, b_valid_ = false;
@@ -201,7 +241,7 @@ struct BeDesc {
   uint64_t lba;
   unsigned nlb;
   bool fua;
-  uint64_t accepted = 0, due = 0;
+  uint64_t accepted = 0, due = 0, seq = 0;
   bool cancelled = false;
   bool operator==(const BeDesc& o) const {
     return tag == o.tag && chunk == o.chunk && slot == o.slot && op == o.op && all_ns == o.all_ns && ns == o.ns &&
@@ -222,6 +262,16 @@ class Backend {
   bool hold_rsp = false;   // hold every response back, used to load the design
   bool hold_desc = false;  // descriptor ready low while set
   bool desc_waits_rsp = false;  // descriptor ready low while a response waits to be taken
+  // Peer freedoms, each off by default
+  Stall desc_stall, rsp_stall, cancel_stall;
+  bool cancel_waits_rsp = false;   // cancel ready low while a response waits to be taken
+  bool cancel_waits_desc = false;  // cancel ready low while a descriptor is valid
+  bool newest_first = false;       // answer the descriptor taken last
+  bool cancel_late = false;        // cancelled descriptors keep their own latency
+  // A response held until a later descriptor is taken, or for
+  // rsp_batch_wait cycles past due
+  bool rsp_waits_desc = false;
+  unsigned rsp_batch_wait = 1000;
   std::function<bool(const BeDesc&)> hold_if;  // answers held back while true
   bool hold_cancel = false;                    // cancel ready low while set
   std::set<std::pair<unsigned, uint64_t>> media_err;
@@ -278,6 +328,7 @@ class Backend {
       d.fua = bits(t->be_desc_o, 0, 1);
       d.accepted = now;
       d.due = now + urand(lat_min, lat_max);
+      d.seq = ++desc_count_;
       check(d);
       pend_.push_back(d);
       descs++;
@@ -289,7 +340,7 @@ class Backend {
       for (auto& d : pend_)
         if (all || d.tag == tag) {
           d.cancelled = true;
-          d.due = std::min(d.due, now + urand(2, 30));
+          if (!cancel_late) d.due = std::min(d.due, now + urand(2, 30));
         }
       cancels++;
       if (on_cancel) on_cancel(all, tag);
@@ -306,15 +357,24 @@ class Backend {
     Vtn_top* t = top;
     ready_desc_ = !chance(bp) && !hold_desc && !(desc_waits_rsp && rsp_valid_);
     ready_cancel_ = !chance(bp) && !hold_cancel;
+    if (desc_stall.step()) ready_desc_ = false;
+    if (cancel_stall.step()) ready_cancel_ = false;
+    if (cancel_waits_rsp && rsp_valid_) ready_cancel_ = false;
+    if (cancel_waits_desc && t->be_desc_valid_o) ready_cancel_ = false;
     t->be_desc_ready_i = ready_desc_;
     t->be_cancel_ready_i = ready_cancel_;
 
-    if (!rsp_valid_ && !hold_rsp && !chance(bp)) {
+    if (!rsp_valid_ && !hold_rsp && !chance(bp) && !rsp_stall.step()) {
       std::vector<size_t> ready;
       for (size_t i = 0; i < pend_.size(); i++)
-        if (pend_[i].due <= now && !(hold_if && hold_if(pend_[i]))) ready.push_back(i);
+        if (pend_[i].due <= now && !(hold_if && hold_if(pend_[i])) &&
+            (!rsp_waits_desc || desc_count_ > pend_[i].seq || now >= pend_[i].due + rsp_batch_wait))
+          ready.push_back(i);
       if (!ready.empty()) {
         size_t i = ready[urand(0, ready.size() - 1)];
+        if (newest_first)
+          for (size_t k : ready)
+            if (pend_[k].seq > pend_[i].seq) i = k;
         rsp_ = pend_[i];
         pend_.erase(pend_.begin() + i);
         rsp_status_ = execute(rsp_);
@@ -377,6 +437,7 @@ class Backend {
 
   std::map<std::pair<unsigned, uint64_t>, std::vector<uint8_t>> flash_;
   std::deque<BeDesc> pend_;
+  uint64_t desc_count_ = 0;
   std::set<unsigned> busy_slots_;
   bool ready_desc_ = false, ready_cancel_ = false, rsp_valid_ = false;
   BeDesc rsp_{};
@@ -407,6 +468,11 @@ class AxilMaster {
   Vtn_top* top;
   double bp = 0.0;
   bool pipelined = false;  // present the next write before the last B returns
+  // Peer freedoms, each off by default: AWVALID and WVALID of a write each
+  // raised 0 to skew cycles after it reaches the bus, and BREADY and RREADY
+  // held low in runs
+  unsigned skew = 0;
+  Stall b_stall, r_stall;
   std::function<void(const RegOp&)> on_write_accept;
   std::function<void(const RegOp&)> on_write_b;
 
@@ -448,6 +514,7 @@ class AxilMaster {
     wq_.clear();
     rq_.clear();
     aw_next_ = w_next_ = 0;
+    aw_for_ = w_for_ = nullptr;
     ar_done_ = false;
     b_hold_.reset();
     r_hold_.reset();
@@ -506,23 +573,37 @@ class AxilMaster {
     Vtn_top* t = top;
     // Without pipelining only the oldest write is on the bus
     size_t limit = pipelined ? wq_.size() : std::min<size_t>(wq_.size(), 1);
-    t->s_axil_awvalid_i = aw_next_ < limit;
-    t->s_axil_wvalid_i = w_next_ < limit;
+    t->s_axil_awvalid_i = aw_next_ < limit && !skewed(aw_next_, limit, aw_for_, aw_left_);
+    t->s_axil_wvalid_i = w_next_ < limit && !skewed(w_next_, limit, w_for_, w_left_);
     if (aw_next_ < limit) t->s_axil_awaddr_i = wq_[aw_next_]->addr;
     if (w_next_ < limit) {
       t->s_axil_wdata_i = wq_[w_next_]->data;
       t->s_axil_wstrb_i = wq_[w_next_]->strb;
     }
-    t->s_axil_bready_i = !chance(bp);
+    t->s_axil_bready_i = !chance(bp) && !b_stall.step();
     bool r = !rq_.empty();
     t->s_axil_arvalid_i = r && !ar_done_;
     if (r) t->s_axil_araddr_i = rq_.front()->addr;
-    t->s_axil_rready_i = !chance(bp);
+    t->s_axil_rready_i = !chance(bp) && !r_stall.step();
   }
 
  private:
+  // Counts down the delay of the write at index next before its valid rises
+  bool skewed(size_t next, size_t limit, const RegOp*& held_for, unsigned& left) {
+    if (!skew || next >= limit) return false;
+    if (held_for != wq_[next].get()) {
+      held_for = wq_[next].get();
+      left = urand(0, skew);
+    }
+    if (!left) return false;
+    left--;
+    return true;
+  }
+
   std::deque<RegOpP> wq_, rq_;
   size_t aw_next_ = 0, w_next_ = 0;
+  const RegOp *aw_for_ = nullptr, *w_for_ = nullptr;
+  unsigned aw_left_ = 0, w_left_ = 0;
   bool ar_done_ = false;
   HoldCheck<uint32_t> b_hold_{"BAR0 B"};
   HoldCheck<std::pair<uint32_t, uint32_t>> r_hold_{"BAR0 R"};
@@ -533,6 +614,7 @@ class ApbMaster {
  public:
   Vtn_top* top;
   std::function<void(const RegOp&)> on_done;  // every access the slave answered, in bus order
+  unsigned gap_max = 0;  // idle cycles, 0 to gap_max, after each transfer
   explicit ApbMaster(Vtn_top* t) : top(t) {}
 
   RegOpP push(bool write, uint32_t addr, uint32_t data, uint32_t strb = 0xf) {
@@ -561,6 +643,7 @@ class ApbMaster {
     for (auto& op : q_) op->done = op->err = true;
     q_.clear();
     phase_ = 0;
+    gap_ = 0;
   }
 
   void pre_edge(uint64_t now) {
@@ -573,6 +656,7 @@ class ApbMaster {
       op->finished = now;
       q_.pop_front();
       phase_ = 0;
+      if (gap_max) gap_ = urand(0, gap_max);
       if (on_done) on_done(*op);
     } else if (phase_ == 1) {
       phase_ = 2;
@@ -581,7 +665,9 @@ class ApbMaster {
 
   void post_edge(uint64_t now) {
     Vtn_top* t = top;
-    if (phase_ == 0 && !q_.empty()) {
+    if (phase_ == 0 && gap_) {
+      gap_--;
+    } else if (phase_ == 0 && !q_.empty()) {
       phase_ = 1;
       started_ = now;
       q_.front()->started = now;
@@ -600,6 +686,7 @@ class ApbMaster {
  private:
   std::deque<RegOpP> q_;
   int phase_ = 0;
+  unsigned gap_ = 0;
   uint64_t started_ = 0;
 };
 
@@ -612,6 +699,9 @@ class QChan {
   bool hold_at_reset = false;  // keep qreqn_i low through the next reset
   uint64_t accepts = 0, denies = 0, wakes = 0;
   uint64_t wake_seen = 0, run_again = 0;
+  // Peer freedoms, off by default: qreqn_i raised 4 to wake_max cycles
+  // after qactive_o, and kept low for up to deny_max cycles after a deny
+  unsigned wake_max = 0, deny_max = 0;
 
   explicit QChan(Vtn_top* t) : top(t) {}
 
@@ -631,6 +721,7 @@ class QChan {
     state = hold_at_reset ? HELD : EXIT;
     hold_at_reset = false;
     wake_count_ = 0;
+    deny_left_ = 0;
   }
 
   // Runs every cycle, with or without the clock
@@ -654,13 +745,15 @@ class QChan {
         } else if (t->qdeny_o) {
           state = DENIED;
           denies++;
+          if (deny_max) deny_left_ = urand(0, deny_max);
         }
         break;
       case STOPPED:
         if (t->qactive_o && wake_count_ == 0) {
           wake_count_ = 1;
           wake_seen = now;
-        } else if (wake_count_ > 0 && ++wake_count_ > 4) {
+          wake_after_ = wake_max > 4 ? urand(4, wake_max) : 4;
+        } else if (wake_count_ > 0 && ++wake_count_ > wake_after_) {
           state = EXIT;
           wake_count_ = 0;
           wakes++;
@@ -673,17 +766,22 @@ class QChan {
         }
         break;
       case DENIED:
-        if (!t->qdeny_o) state = RUN;
+        if (deny_left_) {
+          deny_left_--;
+          TB_CHECK(t->qdeny_o, "Q-channel deny dropped while qreqn_i is low");
+        } else if (!t->qdeny_o) {
+          state = RUN;
+        }
         break;
       case HELD:
         TB_CHECK(!t->qacceptn_o, "Q-channel accept high while stopped after reset");
         break;
     }
-    t->qreqn_i = !requesting();
+    t->qreqn_i = !(requesting() || (state == DENIED && deny_left_));
   }
 
  private:
-  unsigned wake_count_ = 0;
+  unsigned wake_count_ = 0, wake_after_ = 4, deny_left_ = 0;
 };
 
 }  // namespace tb

@@ -718,17 +718,21 @@ class Soak {
     co_return false;
   }
 
+  // The change takes effect by the first cycle its B response is valid,
+  // which can be long before a slow host takes it
   Task<uint64_t> write_cc(uint32_t value) {
     auto op = env.bar.post(R_CC, value);
     co_await until([op = op.get()] { return op->done; });
-    co_return op->finished;
+    co_return op->b_valid ? op->b_valid : op->finished;
   }
 
   Task<uint32_t> csts() { co_return co_await env.bar.read(R_CSTS); }
 
   // Reset under way: quiet, acknowledge, clear, and the host forgets
-  Task<bool> finish_reset(const char* what, bool flr) {
-    uint64_t quiet = env.evt_count[EV_RESET_QUIET], t0 = env.now;
+  // quiet is the count of reset-quiet events before the reset was asked for,
+  // since an idle controller goes quiet before a held B response is taken
+  Task<bool> finish_reset(const char* what, bool flr, uint64_t quiet) {
+    uint64_t t0 = env.now;
     co_await until([this, quiet, t0] { return env.evt_count[EV_RESET_QUIET] > quiet || env.now - t0 > 400000; });
     if (env.evt_count[EV_RESET_QUIET] == quiet) {
       fail("%s: reset never went quiet (%zu host reads, %zu back-end descriptors open)", what,
@@ -840,11 +844,12 @@ class Soak {
       // The controller reset that follows drops the entries never fetched
       cur = co_await env.bar.read(R_CC);
       env.fw_stop();
+      uint64_t quiet = env.evt_count[EV_RESET_QUIET];
       uint64_t reset_begin = co_await write_cc(cur & ~1u);
       stop_from = reset_begin;
       stop_what = what;
       if (!abrupt) env.host.stop_reads_from(reset_begin);
-      bool ok = co_await finish_reset(what, false);
+      bool ok = co_await finish_reset(what, false, quiet);
       forget_epoch();
       co_return ok;
     }
@@ -852,7 +857,7 @@ class Soak {
     // Controller reset or FLR in the middle of traffic. Every CQE that gets
     // out before the reset begins carries the status it would have had.
     env.fw_stop();
-    uint64_t begin;
+    uint64_t begin, quiet = env.evt_count[EV_RESET_QUIET];
     if (kind == END_FLR) {
       env.top->flr_req_i = 1;
       begin = env.now + 1;
@@ -867,7 +872,7 @@ class Soak {
     stop_what = what;
     // A firmware transfer cut short by the stop reports an error
     env.xfer_errors_ok = true;
-    bool ok = co_await finish_reset(what, kind == END_FLR);
+    bool ok = co_await finish_reset(what, kind == END_FLR, quiet);
     forget_epoch();
     co_return ok;
   }

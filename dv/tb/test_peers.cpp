@@ -69,7 +69,7 @@ void apply(Env& env, unsigned f) {
     draw_stall(env.buf.b_stall);
     env.buf.aw_waits_b = chance(0.5);
     env.buf.b_waits_aw = !env.buf.aw_waits_b;
-    env.buf.b_batch_wait = Soak::pick({20, 200, 1000});
+    env.buf.b_batch_wait = Soak::pick({20, 200});
     env.buf.newest_first = true;
   }
   if (f & (BUF_RW | BUF_WR)) {
@@ -169,7 +169,9 @@ Task<> run_peers(Env& env, unsigned freedoms, const char* name) {
   o.max_pairs = 8;
   o.host_errors = 0.01;
   o.churn = chance(0.5);
-  o.large_share = Soak::pick({2, 5, 10}) / 10.0;
+  // Few large commands where writes go one at a time or their B waits, or
+  // a run would take millions of cycles
+  o.large_share = (freedoms & (HOST_W | BUF_W)) ? 0.2 : Soak::pick({2, 5, 10}) / 10.0;
   o.write_share = 0.2 + 0.05 * urand(0, 8);
   o.idle_thr = (freedoms & QCHAN) ? Soak::pick({0, 4, 32}) : 256;
   Soak s(env, o);

@@ -18,7 +18,8 @@ A cycle is quiet when all of the following hold:
 - no unit asks for its clock, so no doorbell is waiting, no coalescing timer
   is open and no unit has work in hand,
 - no AXI4-Lite or APB access is presented or in progress, and the sequencer
-  is not in the middle of a step of its own,
+  is not in the middle of a step of its own (an AXI4-Lite write is presented
+  by its AWVALID, and a W beat that comes before its AW does not count),
 - ``flr_req_i`` is low, and ``msix_en_i`` and ``msix_fmask_i`` did not
   change since the previous cycle.
 

@@ -475,8 +475,10 @@ class PortRules {
 
   void power_edge() {
     Vtn_top* t = top;
-    bool access = t->s_axil_awvalid_i || t->s_axil_wvalid_i || t->s_axil_arvalid_i || t->apb_psel_i ||
-                  t->s_axil_bvalid_o || t->s_axil_rvalid_o;
+    // A BAR0 write is presented by its AWVALID. A W beat that comes first
+    // waits for its AW and does not count, as for qactive_o.
+    bool access = t->s_axil_awvalid_i || t->s_axil_arvalid_i || t->apb_psel_i || t->s_axil_bvalid_o ||
+                  t->s_axil_rvalid_o;
     busy_prev_ = access || t->flr_req_i || pins() != msix_prev_;
     if (busy_prev_) last_busy_ = clocked_;
     flr_edges_ = (flr_edges_ << 1 | t->flr_req_i) & 0xff;

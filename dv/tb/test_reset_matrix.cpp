@@ -630,6 +630,8 @@ static Task<> qdelete_round(Env& env, bool load) {
   uint64_t done_before = tr ? tr->done : 0;
   std::vector<CmdP> pending;
   for (auto& [cid, c] : env.sq[q].out) pending.push_back(c);
+  auto cqe_aw = std::make_shared<std::map<const Cmd*, uint64_t>>();
+  env.on_cqe_seen = [cqe_aw](unsigned, const Cmd& c, uint64_t aw) { (*cqe_aw)[&c] = aw; };
   if (!load) co_await until([&env] { return env.host.idle(); });
 
   // SQ: exists cleared, the doorbell and CFG read of the next cycle see it
@@ -666,8 +668,29 @@ static Task<> qdelete_round(Env& env, bool load) {
     }
     co_await cycles(16);
   }
-  for (auto& c : pending)
-    TB_CHECK(c->done, "%s: SQ %u CID %u not complete when OUTSTANDING read 0", what, q, c->cid);
+
+  // OUTSTANDING falls once the CQE is in the host write queue, so its W beat
+  // can land after the read. Writes are posted in AW order and the queue
+  // holds at most four writes ahead of their AW, so we check that every CQE
+  // of the SQ is issued within the first four AW handshakes after the read.
+  uint64_t zero_at = env.now;
+  auto all_done = [&pending] {
+    return std::all_of(pending.begin(), pending.end(), [](const CmdP& c) { return c->done; });
+  };
+  co_await until([&env, &all_done, zero_at] { return all_done() || env.now - zero_at > 3000; });
+  env.on_cqe_seen = nullptr;
+  unsigned late = 0, latest = 0;
+  for (auto& c : pending) {
+    TB_CHECK(c->done, "%s: SQ %u CID %u never completed after OUTSTANDING read 0", what, q, c->cid);
+    auto it = cqe_aw->find(c.get());
+    if (!c->done || it == cqe_aw->end() || it->second <= zero_at) continue;
+    unsigned rank = env.aw_rank(zero_at + 1, it->second);
+    TB_CHECK(rank <= 4, "%s: SQ %u CID %u CQE issued as host write %u after OUTSTANDING read 0", what, q, c->cid,
+             rank);
+    late++;
+    latest = std::max(latest, rank);
+  }
+  note("%s: %u CQEs of SQ %u issued after OUTSTANDING read 0, the last as host write %u", what, late, q, latest);
   env.sq[q].exists = false;
   env.ref.sq[q].exists = false;
 

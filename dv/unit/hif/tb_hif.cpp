@@ -1,4 +1,4 @@
-// tn_hif unit testbench, read side
+// tn_hif unit testbench
 #include <algorithm>
 #include <array>
 
@@ -7,6 +7,8 @@
 
 static const Layout L_HRD{{"addr", 64}, {"len", 4}, {"ctx", 16}};
 static const Layout L_BEAT{{"data", 256}, {"ctx", 16}, {"last", 1}, {"resp", 2}};
+static const Layout L_HWR{{"addr", 64}, {"len", 4}};
+static const Layout L_HWB{{"data", 256}, {"strb", 32}, {"last", 1}};
 
 enum Client { SQF, PRP, DMA, CLIENTS };
 static const char* const CLIENT_NAME[CLIENTS] = {"sqf", "prp", "dma"};
@@ -58,6 +60,28 @@ struct ClientModel {
   bool always_ready = true;
 };
 
+// Write clients: a request with all of its beats in hand, then its beats in order
+enum Writer { W_DMA, W_CQ, W_IRQ, WRITERS };
+static const char* const WRITER_NAME[WRITERS] = {"dma", "cq", "irq"};
+
+struct Write {
+  int writer = 0;
+  uint64_t addr = 0;
+  unsigned len = 0;
+};
+
+struct WriterModel {
+  int total = 0;  // writes still to request
+  int req_percent = 50, beat_percent = 100;
+  unsigned max_len = 7;
+  bool valid = false, beat_valid = false;
+  Write offered;
+  std::deque<size_t> held;  // accepted writes whose beats are still to go
+  unsigned beat = 0;
+};
+
+static uint64_t write_word(uint64_t addr, unsigned beat, int q) { return ~beat_word(addr, beat, q); }
+
 struct Bench {
   Run& run;
   std::unique_ptr<VerilatedContext> ctx;
@@ -74,6 +98,16 @@ struct Bench {
   uint64_t strays_sent = 0, stray_events = 0;
   uint64_t reset_done = 0;  // cycle of the first edge after the last reset
   bool clear_now = false;
+
+  // Write side: writes in acceptance order and the host's view of them
+  std::array<WriterModel, WRITERS> wm;
+  std::vector<Write> writes;
+  uint64_t aw_taken = 0, w_bursts = 0, b_sent = 0;
+  unsigned w_beat = 0;
+  // AWREADY low until WVALID has been high for the burst of the AW presented
+  bool aw_waits_w = false;
+  int awready_percent = 100, wready_percent = 100;
+  uint64_t early_w_beats = 0, w_ahead_cycles = 0;
 
   // With gate set the unit is clocked only as tn_top does: after a cycle with busy_o or one of its
   // input valids high
@@ -198,6 +232,119 @@ struct Bench {
   }
 
   // ----------------------------------------------------------------
+  // Write clients and host write channels
+  // ----------------------------------------------------------------
+  void offer_write(int c) {
+    WriterModel& m = wm[size_t(c)];
+    if (m.valid || m.total == 0 || !run.chance(m.req_percent)) return;
+    Write w;
+    w.writer = c;
+    w.len = unsigned(run.range(0, m.max_len));
+    uint64_t page = (run.rand() & 0x0000fffffffff000ull) | 0x20000000ull;
+    w.addr = page + 32 * run.range(0, 127 - w.len);
+    m.offered = w;
+    m.valid = true;
+    m.total--;
+  }
+
+  void drive_writer(int c, uint8_t& valid, VlWide<3>& req, uint8_t& beat_valid, VlWide<10>& beat) {
+    WriterModel& m = wm[size_t(c)];
+    valid = m.valid;
+    Bits r(L_HWR.width);
+    r.set(L_HWR, "addr", m.offered.addr);
+    r.set(L_HWR, "len", m.offered.len);
+    to_port(req, r);
+
+    // A beat once offered stays until it is taken
+    if (!m.beat_valid && !m.held.empty() && run.chance(m.beat_percent)) m.beat_valid = true;
+    beat_valid = m.beat_valid;
+    Bits b(L_HWB.width);
+    if (m.beat_valid) {
+      const Write& w = writes[m.held.front()];
+      for (int q = 0; q < 4; q++) b.set(64 * q + L_HWB.at("data").first, 64, write_word(w.addr, m.beat, q));
+      b.set(L_HWB, "strb", 0xffffffffull);
+      b.set(L_HWB, "last", m.beat == w.len);
+    }
+    to_port(beat, b);
+  }
+
+  void drive_writes() {
+    for (int c = 0; c < WRITERS; c++) {
+      if (!clear_now) offer_write(c);
+    }
+    drive_writer(W_DMA, dut->dma_wr_valid_i, dut->dma_wr_i, dut->dma_wrb_valid_i, dut->dma_wrb_i);
+    drive_writer(W_CQ, dut->cq_wr_valid_i, dut->cq_wr_i, dut->cq_wrb_valid_i, dut->cq_wrb_i);
+    drive_writer(W_IRQ, dut->irq_wr_valid_i, dut->irq_wr_i, dut->irq_wrb_valid_i, dut->irq_wrb_i);
+    dut->m_host_awready_i = run.chance(awready_percent);
+    dut->m_host_wready_i = run.chance(wready_percent);
+    dut->m_host_bvalid_i = std::min(aw_taken, w_bursts) > b_sent;
+    dut->m_host_bid_i = 0;
+    dut->m_host_bresp_i = AXI_OKAY;
+  }
+
+  void on_write_accept(int c) {
+    WriterModel& m = wm[size_t(c)];
+    writes.push_back(m.offered);
+    m.held.push_back(writes.size() - 1);
+    m.valid = false;
+    run.progress();
+  }
+
+  void on_write_beat(int c) {
+    WriterModel& m = wm[size_t(c)];
+    m.beat_valid = false;
+    if (m.beat++ == writes[m.held.front()].len) {
+      m.held.pop_front();
+      m.beat = 0;
+    }
+    run.progress();
+  }
+
+  void on_aw(uint64_t addr, unsigned len) {
+    if (aw_taken >= writes.size()) {
+      run.error("AW without an accepted write");
+      return;
+    }
+    const Write& w = writes[aw_taken];
+    CHECK(run, addr == w.addr && len == w.len, "AW %llu is %llx len %u, expected %s write %llx len %u",
+          (unsigned long long)aw_taken, (unsigned long long)addr, len, WRITER_NAME[w.writer],
+          (unsigned long long)w.addr, w.len);
+    aw_taken++;
+    run.progress();
+  }
+
+  void on_w(const Bits& data, uint64_t strb, bool last, bool early) {
+    if (w_bursts >= writes.size()) {
+      run.error("W beat without an accepted write");
+      return;
+    }
+    const Write& w = writes[w_bursts];
+    for (int q = 0; q < 4; q++) {
+      if (data.get(64 * q, 64) != write_word(w.addr, w_beat, q)) {
+        run.error("W burst %llu beat %u: data word %d wrong", (unsigned long long)w_bursts, w_beat, q);
+        break;
+      }
+    }
+    CHECK(run, strb == 0xffffffffull, "W burst %llu beat %u: strobes %llx", (unsigned long long)w_bursts, w_beat,
+          (unsigned long long)strb);
+    CHECK(run, last == (w_beat == w.len), "W burst %llu beat %u: WLAST wrong", (unsigned long long)w_bursts,
+          w_beat);
+    if (early) early_w_beats++;
+    w_beat++;
+    if (last) {
+      w_bursts++;
+      w_beat = 0;
+    }
+    run.progress();
+  }
+
+  bool writes_done() const {
+    for (const auto& m : wm)
+      if (m.valid || m.total || !m.held.empty()) return false;
+    return aw_taken == writes.size() && w_bursts == writes.size() && b_sent == writes.size();
+  }
+
+  // ----------------------------------------------------------------
   // Clock
   // ----------------------------------------------------------------
   void step() {
@@ -213,9 +360,15 @@ struct Bench {
     dut->dma_rdb_ready_i = ready_now(DMA);
     dut->m_host_arready_i = run.chance(arready_percent);
     drive_r();
+    drive_writes();
 
     dut->clk_i = 0;
     dut->eval();
+    if (aw_waits_w) {
+      bool w_seen = dut->m_host_wvalid_o || w_bursts > aw_taken || (w_bursts == aw_taken && w_beat > 0);
+      dut->m_host_awready_i = dut->m_host_awready_i && w_seen;
+      dut->eval();
+    }
 
     bool rd_fire[CLIENTS] = {dut->sqf_rd_valid_i && dut->sqf_rd_ready_o, dut->prp_rd_valid_i && dut->prp_rd_ready_o,
                              dut->dma_rd_valid_i && dut->dma_rd_ready_o};
@@ -229,6 +382,28 @@ struct Bench {
     uint64_t ar_addr = dut->m_host_araddr_o;
     unsigned ar_len = dut->m_host_arlen_o;
     bool r_fire = dut->m_host_rvalid_i && dut->m_host_rready_o;
+    bool wr_fire[WRITERS] = {dut->dma_wr_valid_i && dut->dma_wr_ready_o, dut->cq_wr_valid_i && dut->cq_wr_ready_o,
+                             dut->irq_wr_valid_i && dut->irq_wr_ready_o};
+    bool wrb_fire[WRITERS] = {dut->dma_wrb_valid_i && dut->dma_wrb_ready_o,
+                              dut->cq_wrb_valid_i && dut->cq_wrb_ready_o,
+                              dut->irq_wrb_valid_i && dut->irq_wrb_ready_o};
+    bool aw_fire = dut->m_host_awvalid_o && dut->m_host_awready_i;
+    uint64_t aw_addr = dut->m_host_awaddr_o;
+    unsigned aw_len = dut->m_host_awlen_o;
+    bool w_fire = dut->m_host_wvalid_o && dut->m_host_wready_i;
+    Bits w_data = from_port(dut->m_host_wdata_o, 256);
+    uint64_t w_strb = dut->m_host_wstrb_o;
+    bool w_last = dut->m_host_wlast_o;
+    bool b_fire = dut->m_host_bvalid_i && dut->m_host_bready_o;
+    bool w_early = aw_taken <= w_bursts;
+
+    // W may go ahead of its AW handshake, but only while that AW is presented
+    CHECK(run, !dut->m_host_wvalid_o || aw_taken > w_bursts || (aw_taken == w_bursts && dut->m_host_awvalid_o),
+          "WVALID for write %llu, whose AW is neither presented nor taken", (unsigned long long)w_bursts);
+    CHECK(run, !dut->m_host_awvalid_o || (dut->m_host_awsize_o == 5 && dut->m_host_awburst_o == 1 &&
+                                          dut->m_host_awid_o == 0),
+          "AW size, burst or ID wrong");
+    if (w_bursts > aw_taken) w_ahead_cycles++;
 
     // R may wait only for the first edge after reset
     CHECK(run, run.cycle == reset_done || dut->m_host_rready_o, "host R back-pressured");
@@ -238,11 +413,13 @@ struct Bench {
     CHECK(run, dut->m_host_arsize_o == 5 && dut->m_host_arburst_o == 1, "AR size or burst wrong");
 
     bool wake = dut->clr_i || dut->sqf_rd_valid_i || dut->prp_rd_valid_i || dut->dma_rd_valid_i ||
-                dut->m_host_rvalid_i;
+                dut->m_host_rvalid_i || dut->dma_wr_valid_i || dut->cq_wr_valid_i || dut->irq_wr_valid_i ||
+                dut->m_host_bvalid_i;
     if (gate && !dut->busy_o && !wake) {
       gated_cycles++;
       for (int c = 0; c < CLIENTS; c++) rd_fire[c] = rdb_fire[c] = false;
-      ar_fire = r_fire = false;
+      for (int c = 0; c < WRITERS; c++) wr_fire[c] = wrb_fire[c] = false;
+      ar_fire = r_fire = aw_fire = w_fire = b_fire = false;
     } else {
       dut->clk_i = 1;
       dut->eval();
@@ -253,6 +430,13 @@ struct Bench {
       if (rd_fire[c]) on_grant(c);
     }
     if (ar_fire) on_ar(ar_id, ar_addr, ar_len);
+    for (int c = 0; c < WRITERS; c++) {
+      if (wr_fire[c]) on_write_accept(c);
+      if (wrb_fire[c]) on_write_beat(c);
+    }
+    if (aw_fire) on_aw(aw_addr, aw_len);
+    if (w_fire) on_w(w_data, w_strb, w_last, w_early);
+    if (b_fire) b_sent++;
     if (r_fire && stray_id >= 0) {
       strays_sent++;
       stray_id = -1;
@@ -364,7 +548,7 @@ struct Bench {
   bool all_done() const {
     for (const auto& m : cm)
       if (m.valid || m.outstanding || (m.enabled && m.total != 0)) return false;
-    return true;
+    return writes_done();
   }
 
   void run_until_done(uint64_t limit) {
@@ -556,6 +740,42 @@ static void test_random(Bench& b) {
   CHECK(b.run, b.strays_sent > 0, "no stray beat was sent");
 }
 
+// Writes from all three clients with random AWREADY and WREADY. The order checker bound into
+// tn_hif checks AW and W order against acceptance order as well.
+static void setup_writes(Bench& b) {
+  for (int c = 0; c < WRITERS; c++) {
+    WriterModel& m = b.wm[size_t(c)];
+    m.total = c == W_DMA ? 600 : 300;
+    m.max_len = c == W_DMA ? 7 : 0;
+    m.req_percent = int(b.run.range(20, 100));
+    m.beat_percent = int(b.run.range(50, 100));
+  }
+  b.wready_percent = 70;
+}
+
+static void test_writes(Bench& b) {
+  setup_writes(b);
+  b.awready_percent = 60;
+  b.run_until_done(200000);
+  b.run.note("%llu writes, %llu W beats before their AW was taken", (unsigned long long)b.writes.size(),
+             (unsigned long long)b.early_w_beats);
+}
+
+// A host that holds AWREADY low until it sees WVALID, which AXI allows. The block must present W
+// for the burst whose AW is waiting, or nothing moves.
+static void test_aw_waits_w(Bench& b) {
+  setup_writes(b);
+  b.aw_waits_w = true;
+  b.awready_percent = 50;
+  b.run_until_done(200000);
+  b.run.note("%llu writes, %llu W beats before their AW was taken, %llu cycles with W a burst ahead",
+             (unsigned long long)b.writes.size(), (unsigned long long)b.early_w_beats,
+             (unsigned long long)b.w_ahead_cycles);
+  CHECK(b.run, b.writes.size() == 1200, "%llu writes accepted, expected 1200", (unsigned long long)b.writes.size());
+  CHECK(b.run, b.early_w_beats > 0, "no W beat was taken before its AW");
+  CHECK(b.run, b.w_ahead_cycles > 0, "W never finished a burst ahead of its AW");
+}
+
 int main(int argc, char** argv) {
   Run run;
   run.test = "basic";
@@ -581,6 +801,10 @@ int main(int argc, char** argv) {
     test_hard_reset(b);
   } else if (t == "random") {
     test_random(b);
+  } else if (t == "writes") {
+    test_writes(b);
+  } else if (t == "aw_waits_w") {
+    test_aw_waits_w(b);
   } else if (t == "random_gated") {
     b.gate = true;
     test_random(b);

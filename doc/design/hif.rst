@@ -140,10 +140,28 @@ ring with three pointers:
 - the W pointer, the burst whose beats are being moved.
 
 AW is issued straight from the ring, so AW order is acceptance order. The W
-pointer only takes beats for a burst whose AW has already been issued, and
-only from the client that owns that burst. The beats pass a two-entry W
-buffer on their way to ``m_host_w*``. We generate ``WLAST`` from our own beat
-count and check the client's ``last`` against it.
+pointer takes beats only from the client that owns its burst, and only once
+that burst's AW is presented or has been taken. We do not wait for the AW
+handshake, because AXI lets the host hold AWREADY until it sees WVALID, and
+a master that waits for AWREADY before WVALID would then never finish a
+write. The beats pass a two-entry W buffer on their way to ``m_host_w*``. We
+generate ``WLAST`` from our own beat count and check the client's ``last``
+against it.
+
+With a host that holds AWREADY low, W can take every beat of the burst
+whose AW is waiting (a one-beat CQE, for example). The W pointer then sits
+one burst past the AW pointer, and it stops there, because the next burst's
+AW is not presented yet. The ring slot of that burst is still needed for
+AW, so a slot is freed only once both pointers have passed it, and the
+ring counts as full from the older of the two. The W-open and ring-full
+decisions are worked out from registers for every mix of the accept, AW and
+W events and registered, so AWREADY and the client valids only drive a
+short mux in front of those flops.
+
+The ring takes a message request from tn_irq only while fewer than two
+messages in it wait for their AW handshake. This count gives the MSI-X
+late-message limit of two. tn_irq's two-entry beat buffer does not bound it,
+because we take a message's beat before its AW handshake.
 
 Because no later burst can overtake an earlier one, the ordering chain of the
 design holds without any help from tn_hif beyond keeping its queue in order.
@@ -230,6 +248,13 @@ BeatWasGranted                A beat arrives only for a read that holds
 NoRamOverflow, HeldInRange    A buffer never holds more than its size
 RamWordHasRoom                A word read ahead always finds room in the
                               output FIFO
-NoBeatWithoutAw               No W beat moves before its AW
+NoBeatBeforeAw                A W beat is taken only for a burst whose
+                              AW is presented or was taken
+WAheadOnlyWhilePresented      W is a burst ahead only while that burst's
+                              AW is presented
+WAheadMatches, WOpenMatches,  The registered W and ring decisions agree
+RingFullMatches               with the pointers
+MsgWaitMatchesRing,           The message count equals the messages in
+MsgWaitInRange                the ring behind AW, and is at most two
 ClearOnlyWhenIdle             ``clr_i`` only while ``idle_o`` is high
 ============================  ============================================

@@ -93,10 +93,9 @@ Masking under traffic
 A message that the host write queue has taken is past recall. The queue
 holds at most four host writes of any kind (data, CQE or MSI-X) that have
 not yet had their AW handshake. At most two of them can be messages, because
-a message is handed over only while the block has room for its data beat in
-a two-entry buffer, and the queue takes that beat only after the message's
-AW handshake. We count from cycle S, which is fixed by the port event that
-masks:
+the queue takes a message only while fewer than two messages in it wait for
+their AW handshake. We count from cycle S, which is fixed by the port event
+that masks:
 
 ===================================  =========================================
 Event                                Cycle S

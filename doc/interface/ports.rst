@@ -49,8 +49,12 @@ from the aligned address down. A read is at most 16 beats and 512 bytes of
 payload, a write at most 8 beats and 256 bytes, and neither crosses a 4 KiB
 boundary. Reads use IDs 0 to 63 and complete out of order across IDs, in order
 within one ID. Every write uses ID 0, so the PCIe controller must post writes
-in the order their AW was issued. ``m_host_wvalid_o`` rises only for a burst
-whose AW has been issued, and W beats follow AW order.
+in the order their AW was issued. The W beats of a burst may be presented
+as soon as its AW is presented, without waiting for AWREADY, so the
+controller can hold AWREADY until it sees WVALID. ``m_host_wvalid_o`` is
+high only for a burst whose AW is presented or was taken in an earlier
+cycle, so W leads the AW handshakes by at most one burst, and W beats follow
+AW order.
 
 Read responses ``RRESP`` = SLVERR stands for a Completer Abort, DECERR for an
 Unsupported Request, and ``m_host_ruser_i`` high on an OKAY beat for a

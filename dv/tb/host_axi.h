@@ -88,7 +88,7 @@ class HostAxi {
   Stall ar_stall, aw_stall, w_stall, r_stall, b_stall;
   bool ar_waits_r = false;    // ARREADY low while an R beat is due or valid
   bool aw_waits_b = false;    // AWREADY low while any write has not had its B taken
-  bool aw_waits_w = false;    // AWREADY low until WVALID is high (AXI allows it)
+  bool aw_waits_w = false;    // AWREADY low until WVALID was high for the AW presented (AXI allows it)
   bool r_newest_first = false;  // serve the ID whose read was taken last
   // R of a read held until every write taken before it has had its B taken,
   // as a PCIe read may not pass a posted write
@@ -149,7 +149,7 @@ class HostAxi {
         if (match(r.addr)) n += r.len + 1 - r.beat;
     return n;
   }
-  size_t writes_outstanding() const { return awq_.size() + bq_.size(); }
+  size_t writes_outstanding() const { return awq_.size() + bq_.size() + w_lead_open_; }
   size_t aw_waiting() const { return awq_.size(); }  // AW taken, W not yet complete
   bool idle() const { return reads_outstanding() == 0 && writes_outstanding() == 0 && !r_valid_; }
 
@@ -164,6 +164,7 @@ class HostAxi {
     ar_log_.clear();
     rq_.clear();
     awq_.clear();
+    w_lead_open_ = false;
     bq_.clear();
     bq_aw_.clear();
     b_taken_ = aw_count_;
@@ -247,7 +248,8 @@ class HostAxi {
       aw_up_ = true;
       aw_since_ = now;
     }
-    if (t->m_host_awvalid_o && ready_aw_) {
+    bool aw_taken = t->m_host_awvalid_o && ready_aw_;
+    if (aw_taken) {
       HostWrite w;
       w.addr = t->m_host_awaddr_o;
       w.len = t->m_host_awlen_o;
@@ -262,25 +264,42 @@ class HostAxi {
       TB_CHECK(t->m_host_awburst_o == 1, "host AW burst %u", t->m_host_awburst_o);
       TB_CHECK(t->m_host_awid_o == 0, "host AWID %u is not 0", t->m_host_awid_o);
       TB_CHECK((start >> 12) == (end >> 12), "host AW crosses 4 KiB at %llx len %u", (unsigned long long)w.addr, w.len);
+      if (w_lead_open_) {
+        TB_CHECK(w_lead_.addr == w.addr && w_lead_.len == w.len, "host AW %llx len %u taken for W beats of %llx len %u",
+                 (unsigned long long)w.addr, w.len, (unsigned long long)w_lead_.addr, w_lead_.len);
+        w.data = std::move(w_lead_.data);
+        w.strb = std::move(w_lead_.strb);
+        w_lead_open_ = false;
+      }
       awq_.push_back(w);
+      if (w.data.size() == w.len + 1) finish_write(now);
     }
 
-    // W, only for a burst whose AW is already issued
+    // W, for the burst whose AW was taken or else the one presented. Beats
+    // taken ahead of their AW are held until the AW is taken.
+    bool lead_full = w_lead_open_ && w_lead_.data.size() == w_lead_.len + 1;
+    bool may_lead = awq_.empty() && t->m_host_awvalid_o && !aw_taken && !lead_full;
     if (t->m_host_wvalid_o && ready_w_) {
-      if (awq_.empty()) {
-        fail("host W beat with no AW issued");
+      if (awq_.empty() && !may_lead) {
+        fail("host W beat for a burst whose AW is neither presented nor taken");
       } else {
-        HostWrite& w = awq_.front();
+        if (awq_.empty() && !w_lead_open_) {
+          w_lead_ = HostWrite{};
+          w_lead_.addr = t->m_host_awaddr_o;
+          w_lead_.len = t->m_host_awlen_o;
+          w_lead_open_ = true;
+        }
+        HostWrite& w = awq_.empty() ? w_lead_ : awq_.front();
         w.data.push_back(wd);
         w.strb.push_back(t->m_host_wstrb_o);
         w_beats++;
         bool last = w.data.size() == w.len + 1;
         TB_CHECK(t->m_host_wlast_o == last, "host WLAST %d on beat %zu of %u", t->m_host_wlast_o, w.data.size(),
                  w.len + 1);
-        if (last) finish_write(now);
+        if (last && !awq_.empty()) finish_write(now);
       }
-    } else if (t->m_host_wvalid_o && awq_.empty()) {
-      fail("host WVALID with no AW issued");
+    } else if (t->m_host_wvalid_o && awq_.empty() && !may_lead) {
+      fail("host WVALID for a burst whose AW is neither presented nor taken");
     }
 
     // B
@@ -307,7 +326,8 @@ class HostAxi {
     if (w_stall.step()) ready_w_ = false;
     if (ar_waits_r && (r_valid_ || beat_due(now))) ready_ar_ = false;
     if (aw_waits_b && (!awq_.empty() || !bq_.empty())) ready_aw_ = false;
-    if (aw_waits_w && !t->m_host_wvalid_o) ready_aw_ = false;
+    // Beats already taken for the presented AW count as WVALID seen
+    if (aw_waits_w && !t->m_host_wvalid_o && !w_lead_open_) ready_aw_ = false;
     t->m_host_arready_i = ready_ar_;
     t->m_host_awready_i = ready_aw_;
     t->m_host_wready_i = ready_w_;
@@ -454,6 +474,8 @@ class HostAxi {
   uint64_t ar_count_ = 0, aw_count_ = 0, b_taken_ = 0;
   bool ready_ar_ = false, ready_aw_ = false, ready_w_ = false;
   bool aw_up_ = false;
+  HostWrite w_lead_{};  // W beats taken before their AW
+  bool w_lead_open_ = false;
   uint64_t aw_since_ = 0;
   std::deque<std::pair<uint64_t, uint64_t>> ar_log_;
   unsigned late_reads_ = 0;

@@ -172,8 +172,10 @@ class PortRules {
       if (all && stop_.host_from == UINT64_MAX && stop_.reset_from == UINT64_MAX)
         once(cancel_reported_, "cancel-all presented with no controller reset, FLR or abrupt shutdown");
     }
-    if (t->m_host_wvalid_o && host_.aw <= host_.w_bursts)
-      once(w_reported_, "m_host_wvalid_o high before the AW of its burst was issued");
+    // W may lead its own AW handshake, but only while that AW is presented
+    bool w_has_aw = host_.aw > host_.w_bursts || (host_.aw == host_.w_bursts && t->m_host_awvalid_o);
+    if (t->m_host_wvalid_o && !w_has_aw)
+      once(w_reported_, "m_host_wvalid_o high for a burst whose AW is neither presented nor taken");
     if (t->s_axil_bvalid_o && std::min(axil_.aw, axil_.w) <= axil_.b)
       once(axil_reported_, "s_axil_bvalid_o high before the AW and W of its write were taken");
     if (t->s_axil_rvalid_o && axil_.ar <= axil_.r)

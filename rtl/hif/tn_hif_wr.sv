@@ -2,9 +2,10 @@
 //
 // Accepted requests enter a small ring in acceptance order. AW is issued
 // from the ring's AW pointer and W beats are taken from the client at the
-// ring head, but only once that burst's AW has gone out, so AW follows
-// acceptance order and W follows AW order. Every write uses ID 0, and B
-// responses only count down the writes outstanding.
+// W pointer as soon as that burst's AW is presented, without waiting for
+// AWREADY, so a host that holds AWREADY until it sees WVALID still makes
+// progress. W never runs more than one burst ahead of AW. Every write uses
+// ID 0, and B responses only count down the writes outstanding.
 module tn_hif_wr
   import tn_pkg::*;
 (
@@ -63,8 +64,10 @@ module tn_hif_wr
   localparam int unsigned RING_DEPTH = 4;
   localparam int unsigned RING_W = $clog2(RING_DEPTH);
   localparam int unsigned WR_OUT_W = 10;
+  localparam logic [WR_OUT_W-1:0] WR_OUT_BELOW_FULL = {{(WR_OUT_W - 1) {1'b1}}, 1'b0};
   localparam int unsigned BEAT_SHIFT = $clog2(STRB_W);
   localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
+  localparam int unsigned MSG_WAIT_MAX = 2;
 
   typedef enum logic [1:0] {
     CLIENT_DMA,
@@ -82,14 +85,12 @@ module tn_hif_wr
   ring_ptr_t accept_ptr_q, accept_ptr_d;
   ring_ptr_t aw_ptr_q, aw_ptr_d;
   ring_ptr_t w_ptr_q, w_ptr_d;
-  logic ring_full;
+  logic ring_full_q, ring_full_d;
+  logic w_ahead_q, w_ahead_d;
+  logic w_open_q, w_open_d;
   logic aw_pending;
-  logic w_open;
 
-  assign ring_full = (accept_ptr_q[RING_W] != w_ptr_q[RING_W])
-      && (accept_ptr_q[RING_W-1:0] == w_ptr_q[RING_W-1:0]);
   assign aw_pending = (aw_ptr_q != accept_ptr_q);
-  assign w_open = (w_ptr_q != aw_ptr_q);
 
   // ------------------------------------------------------------------
   // Per-burst arbitration
@@ -100,7 +101,14 @@ module tn_hif_wr
   client_e                    accepted_client;
   hwr_req_t                   accepted;
 
-  assign wr_request = {irq_wr_valid_i, cq_wr_valid_i, dma_wr_valid_i};
+  // Hold back tn_irq while two messages wait for their AW handshake, which
+  // is the MSI-X late-message limit. W beats are taken before AW, so
+  // tn_irq's own beat buffer does not bound it.
+  logic [1:0] msg_wait_q, msg_wait_d;
+  logic msg_full;
+
+  assign msg_full   = (msg_wait_q == 2'(MSG_WAIT_MAX));
+  assign wr_request = {irq_wr_valid_i && !msg_full, cq_wr_valid_i, dma_wr_valid_i};
 
   tn_hif_rr #(
       .N(NUM_CLIENTS)
@@ -108,7 +116,7 @@ module tn_hif_wr
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .clr_i    (clr_i),
-      .req_i    (wr_request & {NUM_CLIENTS{!ring_full && run_i}}),
+      .req_i    (wr_request & {NUM_CLIENTS{!ring_full_q && run_i}}),
       .advance_i(accept),
       .grant_o  (wr_grant)
   );
@@ -142,12 +150,14 @@ module tn_hif_wr
   // AW
   // ------------------------------------------------------------------
   logic [WR_OUT_W-1:0] wr_out_q, wr_out_d;
+  logic wr_out_full;
   logic aw_fire;
   logic b_fire;
   logic b_stray;
 
   // Hold AW back when the outstanding-write count would wrap
-  assign m_host_awvalid_o = aw_pending && (wr_out_q != '1);
+  assign wr_out_full = (wr_out_q == '1);
+  assign m_host_awvalid_o = aw_pending && !wr_out_full;
   assign m_host_awid_o = '0;
   assign m_host_awaddr_o = ring_addr_q[aw_ptr_q[RING_W-1:0]];
   assign m_host_awlen_o = 8'(ring_len_q[aw_ptr_q[RING_W-1:0]]);
@@ -202,10 +212,10 @@ module tn_hif_wr
     endcase
   end
 
-  assign beat_take = w_open && client_beat_valid && w_in_ready && run_i;
-  assign dma_wrb_ready_o = w_open && (w_client == CLIENT_DMA) && w_in_ready && run_i;
-  assign cq_wrb_ready_o = w_open && (w_client == CLIENT_CQ) && w_in_ready && run_i;
-  assign irq_wrb_ready_o = w_open && (w_client == CLIENT_IRQ) && w_in_ready && run_i;
+  assign beat_take = w_open_q && client_beat_valid && w_in_ready && run_i;
+  assign dma_wrb_ready_o = w_open_q && (w_client == CLIENT_DMA) && w_in_ready && run_i;
+  assign cq_wrb_ready_o = w_open_q && (w_client == CLIENT_CQ) && w_in_ready && run_i;
+  assign irq_wrb_ready_o = w_open_q && (w_client == CLIENT_IRQ) && w_in_ready && run_i;
 
   assign w_in = '{data: client_beat.data, strb: client_beat.strb, last: beat_last};
 
@@ -243,12 +253,20 @@ module tn_hif_wr
   // ------------------------------------------------------------------
   // Pointers and counters
   // ------------------------------------------------------------------
+  logic wr_out_inc;
+  logic wr_out_dec;
+  logic wr_out_full_d;
+
+  assign wr_out_inc = aw_fire && !(b_fire && !b_stray);
+  assign wr_out_dec = !aw_fire && b_fire && !b_stray;
+
   always_comb begin
     accept_ptr_d = accept_ptr_q;
     aw_ptr_d = aw_ptr_q;
     w_ptr_d = w_ptr_q;
     beat_d = beat_q;
     wr_out_d = wr_out_q;
+    wr_out_full_d = wr_out_full;
 
     if (accept) begin
       accept_ptr_d = accept_ptr_q + 1'b1;
@@ -264,20 +282,82 @@ module tn_hif_wr
       end
     end
 
+    if (wr_out_inc) begin
+      wr_out_d = wr_out_q + 1'b1;
+      wr_out_full_d = (wr_out_q == WR_OUT_BELOW_FULL);
+    end else if (wr_out_dec) begin
+      wr_out_d = wr_out_q - 1'b1;
+      wr_out_full_d = 1'b0;
+    end
+
+    msg_wait_d = msg_wait_q;
     case ({
-      aw_fire, b_fire && !b_stray
+      wr_grant[CLIENT_IRQ], aw_fire && (ring_client_q[aw_ptr_q[RING_W-1:0]] == CLIENT_IRQ)
     })
-      2'b10:   wr_out_d = wr_out_q + 1'b1;
-      2'b01:   wr_out_d = wr_out_q - 1'b1;
-      default: wr_out_d = wr_out_q;
+      2'b10:   msg_wait_d = msg_wait_q + 1'b1;
+      2'b01:   msg_wait_d = msg_wait_q - 1'b1;
+      default: msg_wait_d = msg_wait_q;
     endcase
 
     if (clr_i) begin
+      msg_wait_d = '0;
       accept_ptr_d = '0;
       aw_ptr_d = '0;
       w_ptr_d = '0;
       beat_d = '0;
       wr_out_d = '0;
+      wr_out_full_d = 1'b0;
+    end
+  end
+
+  // Registered W and ring decisions
+  //
+  // The W pointer may run one burst past the AW pointer when a whole burst
+  // is taken while its AW is still waiting for AWREADY. Its ring slot is
+  // then held by the AW pointer, so the ring frees slots from the older of
+  // the two.
+  //
+  // Each flag is worked out from registers for all eight mixes of the accept,
+  // AW and W-advance events, and the events only select one at the end. This
+  // keeps AWREADY and the client valids to a short mux.
+  localparam int unsigned EVENT_MIXES = 8;
+
+  logic w_advance;
+  logic [EVENT_MIXES-1:0] w_ahead_next;
+  logic [EVENT_MIXES-1:0] w_apart_next;
+  logic [EVENT_MIXES-1:0] aw_pending_next;
+  logic [EVENT_MIXES-1:0] ring_full_next;
+  logic [2:0] event_mix;
+
+  assign w_advance = beat_take && beat_last;
+  assign event_mix = {accept, aw_fire, w_advance};
+
+  always_comb begin
+    for (int unsigned mix = 0; mix < EVENT_MIXES; mix++) begin
+      ring_ptr_t accept_next;
+      ring_ptr_t aw_next;
+      ring_ptr_t w_next;
+      ring_ptr_t release_next;
+
+      accept_next = accept_ptr_q + ring_ptr_t'(mix[2]);
+      aw_next = aw_ptr_q + ring_ptr_t'(mix[1]);
+      w_next = w_ptr_q + ring_ptr_t'(mix[0]);
+      w_ahead_next[mix] = ((w_next - aw_next) == ring_ptr_t'(1));
+      w_apart_next[mix] = (w_next != aw_next);
+      aw_pending_next[mix] = (aw_next != accept_next);
+      release_next = w_ahead_next[mix] ? aw_next : w_next;
+      ring_full_next[mix] = ((accept_next - release_next) == ring_ptr_t'(RING_DEPTH));
+    end
+
+    w_ahead_d = w_ahead_next[event_mix];
+    w_open_d = !w_ahead_next[event_mix]
+        && (w_apart_next[event_mix] || (aw_pending_next[event_mix] && !wr_out_full_d));
+    ring_full_d = ring_full_next[event_mix];
+
+    if (clr_i) begin
+      w_ahead_d = 1'b0;
+      w_open_d = 1'b0;
+      ring_full_d = 1'b0;
     end
   end
 
@@ -288,12 +368,20 @@ module tn_hif_wr
       w_ptr_q <= '0;
       beat_q <= '0;
       wr_out_q <= '0;
+      w_ahead_q <= 1'b0;
+      w_open_q <= 1'b0;
+      ring_full_q <= 1'b0;
+      msg_wait_q <= '0;
     end else begin
       accept_ptr_q <= accept_ptr_d;
       aw_ptr_q <= aw_ptr_d;
       w_ptr_q <= w_ptr_d;
       beat_q <= beat_d;
       wr_out_q <= wr_out_d;
+      w_ahead_q <= w_ahead_d;
+      w_open_q <= w_open_d;
+      ring_full_q <= ring_full_d;
+      msg_wait_q <= msg_wait_d;
     end
   end
 
@@ -301,7 +389,7 @@ module tn_hif_wr
   // Status
   // ------------------------------------------------------------------
   assign busy_o = aw_pending || (w_count != '0);
-  assign idle_o = (accept_ptr_q == w_ptr_q) && (w_count == '0) && (wr_out_q == '0);
+  assign idle_o = (accept_ptr_q == w_ptr_q) && !aw_pending && (w_count == '0) && (wr_out_q == '0);
 
   // ------------------------------------------------------------------
   // Checks
@@ -322,15 +410,42 @@ module tn_hif_wr
   // The client's last flag must agree with the length it asked for
   `TN_ASSERT_IMPL(BeatCountMatchesLen, beat_take, client_beat.last == beat_last, clk_i, rst_ni)
 
-  // Accept, AW and W pointers stay in order
+  // Accept, AW and W pointers stay in order, W at most one burst past AW
   `TN_ASSERT(AwBehindAccept, (accept_ptr_q - aw_ptr_q) <= ring_ptr_t'(RING_DEPTH), clk_i, rst_ni)
-  `TN_ASSERT(WBehindAw, (aw_ptr_q - w_ptr_q) <= ring_ptr_t'(RING_DEPTH), clk_i, rst_ni)
-  `TN_ASSERT(RingInRange, (accept_ptr_q - w_ptr_q) <= ring_ptr_t'(RING_DEPTH), clk_i, rst_ni)
-  `TN_ASSERT_IMPL(NoRingOverflow, accept, !ring_full, clk_i, rst_ni)
-  `TN_ASSERT_IMPL(NoBeatWithoutAw, beat_take, w_open, clk_i, rst_ni)
+  `TN_ASSERT(WBehindAw, w_ahead_q || (aw_ptr_q - w_ptr_q) <= ring_ptr_t'(RING_DEPTH), clk_i, rst_ni)
+  `TN_ASSERT(WBehindAccept, (accept_ptr_q - w_ptr_q) <= ring_ptr_t'(RING_DEPTH), clk_i, rst_ni)
+  `TN_ASSERT_IMPL(WAheadOnlyWhilePresented, w_ahead_q, m_host_awvalid_o, clk_i, rst_ni)
+  `TN_ASSERT_IMPL(NoRingOverflow, accept, !ring_full_q, clk_i, rst_ni)
+  `TN_ASSERT_IMPL(NoBeatBeforeAw, beat_take,
+                  !w_ahead_q && ((w_ptr_q != aw_ptr_q) || m_host_awvalid_o), clk_i, rst_ni)
+
+  // Registered decisions agree with the pointers
+  `TN_ASSERT(WAheadMatches, w_ahead_q == ((w_ptr_q - aw_ptr_q) == ring_ptr_t'(1)), clk_i, rst_ni)
+  `TN_ASSERT(WOpenMatches, w_open_q == (!w_ahead_q && ((w_ptr_q != aw_ptr_q) || m_host_awvalid_o)),
+             clk_i, rst_ni)
+  `TN_ASSERT(
+      RingFullMatches,
+      ring_full_q == ((accept_ptr_q - (w_ahead_q ? aw_ptr_q : w_ptr_q)) == ring_ptr_t'(RING_DEPTH)),
+      clk_i, rst_ni)
+  `TN_ASSERT(WrOutFullNext, wr_out_full_d == (wr_out_d == '1), clk_i, rst_ni)
+
+  // Messages waiting for AW are the IRQ entries from the AW pointer on
+  logic [2:0] msg_in_ring;
+  always_comb begin
+    msg_in_ring = '0;
+    for (int unsigned k = 0; k < RING_DEPTH; k++) begin
+      if (ring_ptr_t'(k) < (accept_ptr_q - aw_ptr_q)
+          && ring_client_q[aw_ptr_q[RING_W-1:0]+RING_W'(k)] == CLIENT_IRQ) begin
+        msg_in_ring = msg_in_ring + 1'b1;
+      end
+    end
+  end
+  `TN_ASSERT(MsgWaitMatchesRing, 3'(msg_wait_q) == msg_in_ring, clk_i, rst_ni)
+  `TN_ASSERT(MsgWaitInRange, msg_wait_q <= 2'(MSG_WAIT_MAX), clk_i, rst_ni)
 
   `TN_COVER(ErrorResponse, evt_host_wr_err_o, clk_i, rst_ni)
   `TN_COVER(StrayResponse, evt_stray_o, clk_i, rst_ni)
-  `TN_COVER(RingFull, ring_full, clk_i, rst_ni)
+  `TN_COVER(RingFull, ring_full_q, clk_i, rst_ni)
+  `TN_COVER(WAhead, w_ahead_q, clk_i, rst_ni)
 
 endmodule

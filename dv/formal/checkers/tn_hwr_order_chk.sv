@@ -3,9 +3,10 @@
 // Write requests of tn_dma, tn_cq and tn_irq are queued in the order tn_hif
 // accepts them, and each AW must take the oldest one. The beats of every
 // client are queued as they are taken, and each W beat must be the next
-// beat of the client that owns the oldest issued burst, with WLAST on its
-// last. Requests accepted in one cycle are queued in client order (dma, cq,
-// irq), because the order between them is free.
+// beat of the client that owns the oldest burst still open on W, with WLAST
+// on its last. W may lead its AW handshake by at most the one burst whose AW
+// is presented. Requests accepted in one cycle are queued in client order
+// (dma, cq, irq), because the order between them is free.
 module tn_hwr_order_chk
   import tn_pkg::*;
 #(
@@ -89,19 +90,25 @@ module tn_hwr_order_chk
   beat_t [CLIENTS-1:0][BEAT_DEPTH-1:0] beat_q, beat_d;
   logic [CLIENTS-1:0][BEAT_W:0] beat_cnt_q, beat_cnt_d;
   blen_t w_idx_q, w_idx_d;
+  logic w_ahead_q, w_ahead_d;
   logic overflow;
 
+  // The W burst is the oldest issued one, or else the accepted one whose AW
+  // is presented. Once that one has all its beats, W is ahead until its AW.
   logic aw_fire, w_fire;
-  acc_t acc_head, iss_head;
+  acc_t acc_head, iss_head, w_head;
   beat_t w_expect;
+  logic  w_open;
   logic  w_have;
 
   assign aw_fire  = m_host_awvalid_i && m_host_awready_i;
   assign w_fire   = m_host_wvalid_i && m_host_wready_i;
   assign acc_head = acc_q[0];
   assign iss_head = iss_q[0];
-  assign w_have   = iss_cnt_q != '0 && beat_cnt_q[iss_head.client] != '0;
-  assign w_expect = beat_q[iss_head.client][0];
+  assign w_open   = iss_cnt_q != '0 || (m_host_awvalid_i && acc_cnt_q != '0 && !w_ahead_q);
+  assign w_head   = iss_cnt_q != '0 ? iss_head : acc_head;
+  assign w_have   = w_open && beat_cnt_q[w_head.client] != '0;
+  assign w_expect = beat_q[w_head.client][0];
 
   always_comb begin
     acc_d = acc_q;
@@ -111,31 +118,39 @@ module tn_hwr_order_chk
     beat_d = beat_q;
     beat_cnt_d = beat_cnt_q;
     w_idx_d = w_idx_q;
+    w_ahead_d = w_ahead_q;
     overflow = 1'b0;
 
     // W beat leaves its client's queue, the last one closes the burst
     if (w_fire && w_have) begin
       for (int unsigned i = 0; i < BEAT_DEPTH - 1; i++) begin
-        beat_d[iss_head.client][i] = beat_q[iss_head.client][i+1];
+        beat_d[w_head.client][i] = beat_q[w_head.client][i+1];
       end
-      beat_cnt_d[iss_head.client] = beat_cnt_q[iss_head.client] - 1'b1;
+      beat_cnt_d[w_head.client] = beat_cnt_q[w_head.client] - 1'b1;
       w_idx_d = w_idx_q + 1'b1;
-      if (w_idx_q == iss_head.req.len) begin
+      if (w_idx_q == w_head.req.len) begin
         w_idx_d = '0;
-        for (int unsigned i = 0; i < REQ_DEPTH - 1; i++) begin
-          iss_d[i] = iss_q[i+1];
+        if (iss_cnt_q != '0) begin
+          for (int unsigned i = 0; i < REQ_DEPTH - 1; i++) begin
+            iss_d[i] = iss_q[i+1];
+          end
+          iss_cnt_d = iss_cnt_q - 1'b1;
+        end else begin
+          w_ahead_d = 1'b1;
         end
-        iss_cnt_d = iss_cnt_q - 1'b1;
       end
     end
 
-    // AW moves the oldest accepted request to the issued queue
+    // AW moves the oldest accepted request to the issued queue, unless its
+    // W burst has already gone
     if (aw_fire && acc_cnt_q != '0) begin
       for (int unsigned i = 0; i < REQ_DEPTH - 1; i++) begin
         acc_d[i] = acc_q[i+1];
       end
       acc_cnt_d = acc_cnt_q - 1'b1;
-      if (iss_cnt_d < (REQ_W + 1)'(REQ_DEPTH)) begin
+      if (w_ahead_d) begin
+        w_ahead_d = 1'b0;
+      end else if (iss_cnt_d < (REQ_W + 1)'(REQ_DEPTH)) begin
         iss_d[iss_cnt_d[REQ_W-1:0]] = acc_head;
         iss_cnt_d = iss_cnt_d + 1'b1;
       end else begin
@@ -168,6 +183,7 @@ module tn_hwr_order_chk
       iss_cnt_d = '0;
       beat_cnt_d = '0;
       w_idx_d = '0;
+      w_ahead_d = 1'b0;
     end
   end
 
@@ -177,11 +193,13 @@ module tn_hwr_order_chk
       iss_cnt_q <= '0;
       beat_cnt_q <= '0;
       w_idx_q <= '0;
+      w_ahead_q <= 1'b0;
     end else begin
       acc_cnt_q <= acc_cnt_d;
       iss_cnt_q <= iss_cnt_d;
       beat_cnt_q <= beat_cnt_d;
       w_idx_q <= w_idx_d;
+      w_ahead_q <= w_ahead_d;
     end
   end
 
@@ -197,7 +215,7 @@ module tn_hwr_order_chk
   assign aw_match = acc_cnt_q != '0 && m_host_awaddr_i == acc_head.req.addr
       && m_host_awlen_i == 8'(acc_head.req.len);
   assign w_match = w_have && m_host_wdata_i == w_expect.data && m_host_wstrb_i == w_expect.strb
-      && m_host_wlast_i == (w_idx_q == iss_head.req.len);
+      && m_host_wlast_i == (w_idx_q == w_head.req.len);
 
 `ifdef FORMAL
   always_comb begin
@@ -212,12 +230,13 @@ module tn_hwr_order_chk
       AwFixedFields :
       assert (!m_host_awvalid_i || (m_host_awid_i == '0 && m_host_awsize_i == 3'd5
           && m_host_awburst_i == 2'b01));
-      WAfterItsAw : assert (!m_host_wvalid_i || iss_cnt_q != '0 || aw_fire);
+      WWithItsAw : assert (!m_host_wvalid_i || w_open);
       WInAwOrder : assert (!w_fire || w_match);
       CoverDataThenCqe :
       cover (aw_fire && acc_head.client == 2'd1 && iss_cnt_q != '0 && iss_head.client == 2'd0);
       CoverCqeThenIrq :
       cover (aw_fire && acc_head.client == 2'd2 && iss_cnt_q != '0 && iss_head.client == 2'd1);
+      CoverWAheadOfAw : cover (w_ahead_q && !aw_fire);
     end
   end
 `else
@@ -226,8 +245,8 @@ module tn_hwr_order_chk
   AwFixedFields :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     m_host_awvalid_i |-> m_host_awid_i == '0 && m_host_awsize_i == 3'd5 && m_host_awburst_i == 2'b01);
-  WAfterItsAw :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) m_host_wvalid_i |-> iss_cnt_q != '0 || aw_fire);
+  WWithItsAw :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) m_host_wvalid_i |-> w_open);
   WInAwOrder :
   assert property (@(posedge clk_i) disable iff (!rst_ni) w_fire |-> w_match);
   HwrCheckerRoom :

@@ -236,7 +236,9 @@ module tn_hif_fv
   // These tie the checker's queues and our writers to the request ring and
   // the W FIFO of tn_hif_wr, so that the order rules close by induction.
   // They read both by hierarchical name, so a renamed signal fails the task
-  // at elaboration. The ring pointers carry a wrap bit.
+  // at elaboration. The ring pointers carry a wrap bit. When W is ahead, the
+  // W pointer is one past the AW pointer and the burst at the AW pointer has
+  // left its writer.
   localparam int unsigned RING = 4;
   localparam int unsigned WRITERS = 3;
 
@@ -249,8 +251,14 @@ module tn_hif_fv
     logic  last;
   } w_entry_t;
 
+  typedef struct packed {
+    logic [1:0] client;
+    hwr_req_t   req;
+  } burst_t;
+
   ring_ptr_t accept_ptr, aw_ptr, w_ptr;
-  ring_ptr_t wait_aw, wait_w, ring_used;
+  ring_ptr_t wait_aw, wait_w, ring_used, wait_w_open;
+  logic w_ahead, aw_valid;
   ring_idx_t [RING-1:0] ring_slot;
   logic [RING-1:0][1:0] ring_client;
   haddr_t [RING-1:0] ring_addr;
@@ -262,6 +270,9 @@ module tn_hif_fv
   assign wait_aw = accept_ptr - aw_ptr;
   assign wait_w = aw_ptr - w_ptr;
   assign ring_used = accept_ptr - w_ptr;
+  assign w_ahead = u_hif.u_wr.w_ahead_q;
+  assign aw_valid = m_host_awvalid;
+  assign wait_w_open = w_ahead ? '0 : wait_w;
 
   // Ring entries in age order from the W pointer
   always_comb begin
@@ -273,8 +284,22 @@ module tn_hif_fv
     end
   end
 
-  // W FIFO entries in order, with the burst of the checker's issued queue
-  // and the client beat each one stands for
+  // The checker's W bursts: its issued queue, then the accepted head while
+  // W is open on it
+  logic acc_w_open;
+  logic [2:0] w_list_cnt;
+  burst_t [1:0] w_list;
+
+  always_comb begin
+    acc_w_open = !u_chk.w_ahead_q && u_chk.acc_cnt_q != '0 && aw_valid;
+    w_list_cnt = 3'(u_chk.iss_cnt_q) + 3'(acc_w_open);
+    w_list[0] = u_chk.iss_cnt_q != '0 ? u_chk.iss_q[0] : u_chk.acc_q[0];
+    w_list[1] = u_chk.iss_cnt_q > 4'd1 ? u_chk.iss_q[1]
+        : (u_chk.iss_cnt_q == 4'd1 ? u_chk.acc_q[0] : u_chk.acc_q[1]);
+  end
+
+  // W FIFO entries in order, with the burst of the checker's W list and
+  // the client beat each one stands for
   logic [1:0] w_count;
   w_entry_t [1:0] w_entry;
   logic [1:0] w_held, w_last;
@@ -294,7 +319,7 @@ module tn_hif_fv
     w_index[0] = u_chk.w_idx_q;
     w_index[1] = w_last[0] ? '0 : u_chk.w_idx_q + 1'b1;
     for (int unsigned j = 0; j < 2; j++) begin
-      w_client[j] = u_chk.iss_q[w_burst[j]].client;
+      w_client[j] = w_list[w_burst[j]].client;
     end
     w_pos[0] = 1'b0;
     w_pos[1] = w_client[1] == w_client[0];
@@ -338,15 +363,39 @@ module tn_hif_fv
   logic ring_ok, queue_ok, fifo_ok, writer_ok;
 
   always_comb begin
-    ring_ok = ring_used <= ring_ptr_t'(RING) && wait_w <= ring_used
-        && u_chk.acc_cnt_q == 4'(wait_aw) && u_chk.iss_cnt_q == 4'(wait_w) + 4'(w_closed)
+    ring_ok = u_chk.acc_cnt_q == 4'(wait_aw)
+        && u_chk.iss_cnt_q + 4'(w_ahead && w_count != '0) == 4'(wait_w_open) + 4'(w_closed)
+        && u_chk.w_ahead_q == (w_ahead && w_count == '0)
         && w_count <= 2'd2
         && u_hif.u_wr.u_w_fifo.wptr_q == (u_hif.u_wr.u_w_fifo.rptr_q ^ w_count[0]);
+    if (w_ahead) begin
+      ring_ok &= wait_w == '1 && wait_aw != '0 && wait_aw <= ring_ptr_t'(RING) && aw_valid
+          && ring_client[RING-1] < 2'(WRITERS);
+    end else begin
+      ring_ok &= ring_used <= ring_ptr_t'(RING) && wait_w <= ring_used;
+    end
     for (int unsigned k = 0; k < RING; k++) begin
       if (ring_ptr_t'(k) < ring_used) begin
         ring_ok &= ring_client[k] < 2'(WRITERS);
       end
     end
+
+    // Messages waiting for AW, counted by tn_hif_wr
+    begin
+      logic [2:0] msg_queued;
+      msg_queued = '0;
+      for (int unsigned k = 0; k < RING; k++) begin
+        if (ring_ptr_t'(k) < wait_aw && u_chk.acc_q[k].client == 2'd2) begin
+          msg_queued = msg_queued + 1'b1;
+        end
+      end
+      ring_ok &= 3'(u_hif.u_wr.msg_wait_q) == msg_queued && msg_queued <= 3'd2;
+    end
+
+    // Registered decisions of tn_hif_wr
+    ring_ok &= u_hif.u_wr.w_open_q == (!w_ahead && (wait_w != '0 || aw_valid))
+        && u_hif.u_wr.ring_full_q == ((accept_ptr - (w_ahead ? aw_ptr : w_ptr))
+        == ring_ptr_t'(RING));
 
     // Accepted requests from the AW pointer, issued bursts from the W pointer
     queue_ok = 1'b1;
@@ -356,23 +405,23 @@ module tn_hif_fv
             && u_chk.acc_q[k].req.addr == ring_addr[ring_idx_t'(wait_w) + ring_idx_t'(k)]
             && u_chk.acc_q[k].req.len == ring_len[ring_idx_t'(wait_w) + ring_idx_t'(k)];
       end
-      if (ring_ptr_t'(k) < wait_w) begin
+      if (ring_ptr_t'(k) < wait_w_open) begin
         queue_ok &= u_chk.iss_q[3'(k) + 3'(w_closed)].client == ring_client[k]
             && u_chk.iss_q[3'(k) + 3'(w_closed)].req.addr == ring_addr[k]
             && u_chk.iss_q[3'(k) + 3'(w_closed)].req.len == ring_len[k];
       end
     end
-    queue_ok &= u_chk.iss_cnt_q != '0 || u_chk.w_idx_q == '0;
-    queue_ok &= u_chk.iss_cnt_q == '0 || u_chk.w_idx_q <= u_chk.iss_q[0].req.len;
+    queue_ok &= w_list_cnt != '0 || u_chk.w_idx_q == '0;
+    queue_ok &= w_list_cnt == '0 || u_chk.w_idx_q <= w_list[0].req.len;
 
     // Each FIFO entry is the next client beat of its burst, and the RTL beat
     // count is the number of entries taken for the burst at the W pointer
     fifo_ok = 1'b1;
     for (int unsigned j = 0; j < 2; j++) begin
       if (w_held[j]) begin
-        fifo_ok &= u_chk.iss_cnt_q > 4'(w_burst[j]) && w_client[j] < 2'(WRITERS)
-            && w_entry[j].last == (w_index[j] == u_chk.iss_q[w_burst[j]].req.len)
-            && w_index[j] <= u_chk.iss_q[w_burst[j]].req.len
+        fifo_ok &= w_list_cnt > 3'(w_burst[j]) && w_client[j] < 2'(WRITERS)
+            && w_entry[j].last == (w_index[j] == w_list[w_burst[j]].req.len)
+            && w_index[j] <= w_list[w_burst[j]].req.len
             && u_chk.beat_q[w_client[j]][w_pos[j]].data == w_entry[j].data
             && u_chk.beat_q[w_client[j]][w_pos[j]].strb == w_entry[j].strb;
       end
@@ -383,9 +432,9 @@ module tn_hif_fv
     end
     if (w_closed == '0) begin
       fifo_ok &= u_hif.u_wr.beat_q == u_chk.w_idx_q + blen_t'(w_count);
-      fifo_ok &= (u_chk.w_idx_q == '0 && w_count == '0) || wait_w != '0;
+      fifo_ok &= (u_chk.w_idx_q == '0 && w_count == '0) || (!w_ahead && (wait_w != '0 || aw_valid));
     end else if (w_held[1] && w_last[0] && !w_last[1]) begin
-      fifo_ok &= u_hif.u_wr.beat_q == 4'd1 && wait_w != '0;
+      fifo_ok &= u_hif.u_wr.beat_q == 4'd1 && !w_ahead && (wait_w != '0 || aw_valid);
     end else begin
       fifo_ok &= u_hif.u_wr.beat_q == '0;
     end

@@ -458,3 +458,15 @@ before the fix unless the row says otherwise.
      - false check (no effect on the netlist)
      - The bound is one descriptor per slot plus one per I/O tag.
      - ``be_desc_over_tags``
+   * - TR-9
+     - A host AXI4 slave holds AWREADY low until WVALID is high, as AMBA
+       AXI allows. tn_hif raised WVALID only after the AW handshake, so no
+       write and no command ever completed.
+     - hang (protocol)
+     - tn_hif takes the W beats of a burst as soon as its AW is presented,
+       and W may run one burst ahead of AW. Ring slots are freed from the
+       older of the AW and W pointers. tn_hif takes a message request only
+       while fewer than two messages wait for their AW handshake, which
+       keeps the bound on late MSI-X messages under a mask.
+     - ``peers_host_aw_waits_w``, unit ``hif/aw_waits_w``, formal
+       ``hif_wr_order`` (``WWithItsAw``), ``msix_mask_queued``

@@ -133,18 +133,18 @@ uniform from 200 to 1,000 cycles in every top-level test.
 | --- | --- | --- | --- |
 | host W beats carrying payload, 128 KiB reads at QD 64 | 100.0% of cycles | at least 88% of W beats | `test` (perf_read_128k) |
 | host R beats carrying payload, 128 KiB writes | 99.8% of cycles | at least 85% of R beats | `test` (perf_write_128k) |
-| cycles per command, 512-byte random reads over 64 queues | 38.3 | one command every 40 cycles, sustained | `test` (perf_rand_512) |
+| cycles per command, 512-byte random reads over 64 queues | 38.2 | one command every 40 cycles, sustained | `test` (perf_rand_512) |
 | doorbell to SQE read request, awake | 13 cycles | within 20 cycles | `test` (db_latency, db_latency_busy, db_latency_under_write) |
 | back-end response to CQE write | 10 cycles | within 16 cycles | `test` (cpl_latency) |
-| fetch, PRP, DMA clock enables at 20,000 4 KiB reads/s on one queue | 0.07%, 0.04%, 0.73% of cycles | at most 2% of cycles | `test` (low_rate_power) |
+| fetch, PRP, DMA clock enables at 20,000 4 KiB reads/s on one queue | 0.07%, 0.04%, 0.72% of cycles | at most 2% of cycles | `test` (low_rate_power) |
 | doorbell to a quiesced instance to SQE read | 22 cycles | within 48 cycles | `test` (qchan_wake_latency) |
-| SymbiYosys tasks at 4 queues and 16 tags | 21 of 21 pass: 5 proofs for every depth, 7 bounded at 8 to 16 cycles, 9 covers | the first three invariants proved | `formal` |
-| RTL line and branch coverage | 99.0%, 98.3% | 90% of lines and branches | `coverage` |
-| cover points hit | 42 of 42 | all | `coverage` |
+| SymbiYosys tasks at 4 queues and 16 tags | 23 of 23 pass: 6 proofs for every depth, 7 bounded at 8 to 16 cycles, 10 covers | the first three invariants proved | `formal` |
+| RTL line and branch coverage | 98.9%, 98.4% | 90% of lines and branches | `coverage` |
+| cover points hit | 43 of 43 | all | `coverage` |
 | worst setup slack, slow corner, before placement | +176.1 ps, no failing endpoint | 0 | `synth` |
-| cells, area (macros included) | 326,979, 98,419 um2 | | `synth` |
+| cells, area (macros included) | 325,796, 98,370 um2 | | `synth` |
 | control outputs unknown after reset from X | 0 of 200 cycles, and no flop with reset or clock gate enable unknown | 0 | `synth` (gl_reset_check) |
-| gate-level Write and Read with CQEs and MSI-X | pass, 888 cycles | pass | `gl_test` |
+| gate-level Write and Read with CQEs and MSI-X | pass, 868 cycles | pass | `gl_test` |
 | mutants killed or proved equivalent | 30 of 30 (26 killed, 4 proved), none waived | 30, at most two waived | `mutants` |
 
 The payload figures count payload beats per clock cycle over the middle of
@@ -161,27 +161,32 @@ and constraints:
 
 | unit | cells | area (um2) | routed nets | DRC | setup WC, BC | hold WC, BC | make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| tn_arb | 3,849 | 375 | 3,990 | 0 | +137.6, +814.9 ps | +72.4, +26.9 ps | `pnr` (pnr-arb) |
-| tn_ctl | 2,951 | 325 | 2,862 | 0 | +565.5, +686.6 ps | +71.8, +27.4 ps | `pnr` (pnr-ctl) |
+| tn_arb | 5,543 | 545 | 5,629 | 0 | +51.6, +579.8 ps | +72.8, +27.3 ps | `pnr` (pnr-arb) |
+| tn_cq | 39,160 | 11,619 | 38,041 | 0 | +6.8, +450.6 ps | +81.3, +30.9 ps | `pnr` (pnr-cq) |
+| tn_ctl | 2,875 | 316 | 2,791 | 0 | +509.7, +662.3 ps | +78.3, +31.2 ps | `pnr` (pnr-ctl) |
 | tn_pwr | 661 | 73 | 599 | 0 | +133.6, +325.7 ps | +57.3, +20.8 ps | `pnr` (pnr-pwr) |
-| tn_hif | 51,762 | 21,353 | 52,944 | 0 | +7.4, +442.2 ps | +73.8, +2.5 ps | `pnr` (pnr-hif) |
 | tn_qtab (reduced sizes) | 17,595 | 2,462 | 16,864 | 0 | +244.2, +531.9 ps | +73.5, +27.7 ps | `pnr` (pnr-qtab) |
 | tn_regs | 5,411 | 626 | 5,352 | 0 | +640.3, +725.3 ps | +68.5, +24.0 ps | `pnr` (pnr-regs) |
-
+| tn_irq | 26,760 | 4,726 | 26,066 | 0 | +26.5, +598.7 ps | +65.4, +27.7 ps | `pnr` (pnr-irq) |
+| tn_cmd part cmd_dec (reduced sizes) | 12,074 | 1,317 | 13,738 | 0 | +377.7, +598.0 ps | +77.2, +29.5 ps | `pnr` (pnr-cmd_dec) |
+| tn_cmd part cmd_prep (reduced sizes) | 12,694 | 1,791 | 12,529 | 0 | +431.2, +627.5 ps | +77.7, +29.6 ps | `pnr` (pnr-cmd_prep) |
 tn_qtab and tn_cmd are laid out at the reduced sizes (`TN_SMALL`, 4 queues
 and 16 tags), because at full size (58,000 and 71,000 cells) they are past
-what the flow routes in a few hours on this machine. The other units are
-listed in the known issues.
+what the flow routes in a few hours on this machine. tn_cmd is laid out in
+four parts cut from the unit in Yosys (decode, the mailbox, dispatch
+preparation and the rest), as Synthesis and layout describes under Parts
+of tn_cmd, and the paths between the parts are timed by `synth`. The other
+units are listed in the known issues.
 
-Release 1.0 is not named. The criterion still open is `make pnr` of tn_cmd,
-tn_cq, tn_dma, tn_irq, tn_prp and tn_sqf on this release's RTL and
-constraints.
+Release 1.0 is not named. The criterion still open is `make pnr` of
+tn_dma, tn_hif, tn_prp, tn_sqf and the cmd_mbox and cmd_core parts of
+tn_cmd on this release's RTL and constraints.
 
 ## Known issues
 
 | issue | reason |
 | --- | --- |
-| `make pnr` has not passed for tn_cmd, tn_cq, tn_dma, tn_irq, tn_prp and tn_sqf on this release's RTL and constraints. | The RTL of tn_cmd, tn_dma, tn_irq, tn_prp and tn_sqf changed in this release (mailbox tag ownership, reset FIFO fields, the MSI-X mask check), so their earlier runs no longer count. A tn_cq run was stopped in detailed routing because it and the tn_hif route together needed more memory than the machine has. The best earlier figures, after global routing on the constraints before the last port-delay change, were positive at the slow corner for tn_cq, tn_dma, tn_irq, tn_prp and tn_sqf (best, tn_dma: +194.5 and +22.3 ps), and tn_cmd stopped in global routing. Synthesis and layout (Layout) gives each unit's figures. |
+| `make pnr` has not passed for tn_dma, tn_hif, tn_prp, tn_sqf and the cmd_mbox and cmd_core parts of tn_cmd on this release's RTL and constraints. | tn_prp failed hold at BC by 10.0 ps (its only miss), where detailed routing slowed the clock wire of its entry RAM tiles after the hold repair; its next run repairs with a 20 ps margin. The RTL of tn_hif (host W rule), tn_sqf (SQE buffer, refund) and tn_dma (dgo queue) changed in this release. tn_dma (50,767 cells) was stopped in detailed routing because it and the tn_cq route would not fit in memory together, and the others did not fit in the session. Synthesis and layout (Layout) gives each unit's figures. |
 | The gate-level top-level test (`make gl_test`) starts every flop without reset and every RAM macro at 0 (or 1), not unknown. | With those flops unknown, the synthesized cone of the DMA read planner's offset turns unknown at its first load although the RTL selects a known value. With the macros unknown, the load of the admin CQ reads an unwritten table entry, and the synthesized cone of the new phase bit, which the RTL sets to 1 whatever was read, turns unknown and reaches the CQE. The test passes from 0 and from 1 alike (Synthesis and layout, Gate-level top-level test). The reset from unknown state is checked by `gl_reset_check`. |
 | In tn_sqf, tn_irq_coal and tn_cmd_mbox, control state is still computed from storage without a reset, behind a select. | `gl_reset_check` finds every control output and every flop with reset known after reset on this release's netlist, but another synthesis may merge a select into the logic behind it. The tn_sqf case (`avail_q`) has the adder shape that failed in tn_dma_c2h, and its fix needs about 320 reset flops. Synthesis and layout (Control state from unwritten storage) lists each case. |
 | A queued MSI-X message dropped because its vector was masked, followed by a CQE on the same vector after the unmask, can give one extra message for that vector. | The drop sets the PBA bit and the release after the unmask sends one message as well as the new CQE's. A message is never lost, and the host finds the CQ entries either way. |

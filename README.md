@@ -94,12 +94,13 @@ and top-level suites and ends with one `N passed, N failed` line.
 
 We measured each CI stage with `JOBS=4` (mutants and formal with `JOBS=2`
 each, side by side) on an 8-core machine that two layouts and other builds
-were loading, on the RTL before this release's design fixes, with 20 formal
-tasks. CPU time is the figure to go by there, and the same work varied by
+were loading, on an earlier tree with 20 formal tasks. CPU time is the figure to go by there, and the same work varied by
 up to a third with the load. The wall times per stage are estimates for an
 idle 8-core machine, from the CPU time and each stage's longest serial
-step. The last row is one measured `.ci/run` of this release's tree with
-`JOBS=5`, an empty HOME and `CI=true`, beside a layout and a synthesis.
+step. The last row is one measured `.ci/run` of this release's tree (only
+documents changed after it), with the default `JOBS` of 8, an empty HOME
+and `CI=true`, beside two layouts, a gate-level simulation and a mutant
+run.
 
 | stage | make target | CPU minutes | wall minutes on 8 cores |
 | --- | --- | --- | --- |
@@ -109,7 +110,7 @@ step. The last row is one measured `.ci/run` of this release's tree with
 | unit and top-level suites, run once in the coverage build | `coverage`, `test` | 24.2 | 5 |
 | mutants, 26 runs and 4 proofs | `mutants` | 13.9 | 3 |
 | whole CI run, estimate from the rows above | `lint elab formal coverage mutants test` | 51 | 12 |
-| whole CI run, measured, 21 formal tasks | `bash .ci/run` | 71.7 | 17.9 (loaded machine) |
+| whole CI run, measured, 23 formal tasks, 140 unit and 445 top-level runs | `bash .ci/run` | 108.4 | 27.1 (loaded machine) |
 
 When `coverage` and `test` are both goals, as in CI, the pass or fail of
 every test comes from the coverage-instrumented build. `make test` alone

@@ -208,4 +208,5 @@ tn_cmd on this release's RTL and constraints.
 | The read beat buffers of tn_hif take 55 register-file macros (32 KiB for tn_dma alone). | Data reads must cover 1,000 cycles of host latency at full rate with R never held, so tn_dma's buffer holds all 64 reads of 16 beats. |
 | Host-to-buffer moves run at about half rate when the host and buffer addresses differ modulo 32 bytes and the host interleaves the beats of different reads: 0.508 host beats a cycle for 4 KiB writes at a PRP1 offset of 4, against 1.000 at offset 0 (`test`, unit dma/h2c_rate_offset), and 2 MiB writes at unaligned offsets moved 0.41 to 0.45 payload beats a cycle against 0.53 aligned (limits_mdts_queues). | The slot writer of tn_dma_h2c keeps one carry and flushes it when the next beat belongs to another read. A carry per read tracker (64 x 289 bits) would remove it. The throughput targets are set for 128 KiB transfers, which the tests run page aligned. |
 | Under weighted round robin the shares follow the weights over many rounds, not within each round. | Entries that tn_sqf could not reserve go back to their class as a refund, and a refund that arrives after the credits were reloaded counts in the next round. A refund to a class with nothing pending is lost at the reload. |
+| The queue-delete tests check that every CQE of the deleted SQ had its AW before, or among the first four AW handshakes after, the OUTSTANDING read that returned 0, but no run has yet issued a CQE after that read. | The order half of the check has not been seen to fail. The completion half is the earlier check with a wait of up to 3,000 cycles added. |
 | The unit testbenches of tn_arb, tn_dma, tn_irq and tn_sqf were written together with this release's fixes of those units, after reading their RTL. | The top-level tests at the limits, of faults in combination, of the port rules and of MSI-X against resets were written from the interface specification alone, without reading the RTL. review_desc_waits_rsp and be_desc_over_tags came from a read of the RTL. |

@@ -84,6 +84,11 @@ struct HostWrite {
   unsigned len = 0, beats = 0;
 };
 
+// A chunk placed by the test instead of at random
+struct Shape {
+  unsigned host_off = 0, buf_off = 0, len = 0;
+};
+
 struct Bench {
   Run& run;
   std::unique_ptr<VerilatedContext> ctx;
@@ -103,7 +108,13 @@ struct Bench {
   int read_error_percent = 0, b_error_percent = 0, r_error_percent = 0;
   int max_go_delay = 20;
   int beat_percent = 80;
+  bool round_robin = false;     // host beats of the due reads in turn, one each
+  bool pairs = false;           // hrd taken two at a time, the next pair once both are done
+  bool bad_in_middle = false;   // errors only on a beat with good beats on both sides
+  std::deque<Shape> shapes;
   uint64_t beats_taken = 0, host_beats_written = 0;
+  uint64_t two_beat_bursts = 0, lane_switches = 0, bad_interleaved = 0, beat_offers = 0;
+  int last_ctx = -1;
   bool gate = false;
   uint64_t gated_cycles = 0;
 
@@ -191,6 +202,16 @@ struct Bench {
     Chunk c;
     c.slot = slot;
     c.h2c = h2c;
+    if (!shapes.empty()) {
+      const Shape sh = shapes.front();
+      shapes.pop_front();
+      c.buf = SLOT_BASE + uint64_t(slot) * PAGE + sh.buf_off;
+      c.addr[0] = new_page() + sh.host_off;
+      c.len[0] = std::min<unsigned>(sh.len, unsigned(PAGE - sh.host_off));
+      c.len[1] = sh.len - c.len[0];
+      c.addr[1] = c.len[1] ? new_page() : 0;
+      return c;
+    }
     bool fw = run.chance(fw_percent);
     unsigned total = 4 * unsigned(run.range(min_len / 4, max_len / 4));
     unsigned buf_off = 0;
@@ -292,14 +313,23 @@ struct Bench {
     if (r.chunk >= 0)
       CHECK(run, !chunks[size_t(r.chunk)].taken_after_read_stop, "read for slot %u, taken after host reads stopped",
             chunks[size_t(r.chunk)].slot);
-    if (r.chunk >= 0 && read_error_percent && run.chance(read_error_percent)) {
-      r.bad_beat = int(run.range(0, r.len));
+    bool may_fail = !bad_in_middle || r.len >= 2;
+    if (r.chunk >= 0 && read_error_percent && may_fail && run.chance(read_error_percent)) {
+      r.bad_beat = bad_in_middle ? int(run.range(1, r.len - 1)) : int(run.range(0, r.len));
       r.error = int(run.range(HRESP_POISON, HRESP_CA));
-      r.one_bad = run.chance(50);
+      r.one_bad = bad_in_middle ? run.chance(75) : run.chance(50);
       chunks[size_t(r.chunk)].read_error = true;
     }
     host_reads[r.ctx] = r;
     run.progress();
+  }
+
+  // Lanes by which a read's bytes move from host to buffer
+  unsigned read_rotation(const HostRead& r) const {
+    const Chunk& c = chunks[size_t(r.chunk)];
+    uint64_t index = r.addr >= c.addr[0] && r.addr < c.addr[0] + c.len[0] ? r.addr - c.addr[0]
+                                                                           : c.len[0] + (r.addr - c.addr[1]);
+    return unsigned((c.buf + index - r.addr) & 31);
   }
 
   void drive_hrdb() {
@@ -307,7 +337,13 @@ struct Bench {
       std::vector<unsigned> due;
       for (const auto& kv : host_reads)
         if (kv.second.due <= run.cycle) due.push_back(kv.first);
-      if (!due.empty() && run.chance(beat_percent)) hrdb_on = int(due[run.rand() % due.size()]);
+      if (!due.empty() && run.chance(beat_percent)) {
+        hrdb_on = int(due[run.rand() % due.size()]);
+        if (round_robin) {
+          auto next = std::find_if(due.begin(), due.end(), [&](unsigned ctx) { return int(ctx) > last_ctx; });
+          hrdb_on = int(next == due.end() ? due.front() : *next);
+        }
+      }
     }
     dut->hrdb_valid_i = hrdb_on >= 0;
     if (hrdb_on < 0) return;
@@ -328,6 +364,14 @@ struct Bench {
 
   void on_hrdb() {
     HostRead& r = host_reads[unsigned(hrdb_on)];
+    // A beat that follows an open read of another rotation, and a bad beat among open reads
+    auto last = host_reads.find(unsigned(last_ctx));
+    bool other_open = last_ctx != hrdb_on && last != host_reads.end();
+    if (other_open && r.chunk >= 0 && last->second.chunk >= 0 && read_rotation(r) != read_rotation(last->second))
+      lane_switches++;
+    bool bad = r.bad_beat >= 0 && (r.one_bad ? int(r.sent) == r.bad_beat : int(r.sent) >= r.bad_beat);
+    if (bad && other_open) bad_interleaved++;
+    last_ctx = hrdb_on;
     r.sent++;
     beats_taken++;
     if (r.sent > r.len) host_reads.erase(unsigned(hrdb_on));
@@ -349,6 +393,7 @@ struct Bench {
     w.addr = addr;
     w.len = len;
     buf_aws.push_back(w);
+    if (len == 1) two_beat_bursts++;
     run.progress();
     try_finish_writes();
   }
@@ -392,6 +437,9 @@ struct Bench {
             run.error("buffer byte %llx written outside every h2c chunk", (unsigned long long)a);
             continue;
           }
+          auto before = buf_chunk.find(a);
+          if (before != buf_chunk.end() && before->second == owner)
+            run.error("buffer byte %llx written twice by slot %u", (unsigned long long)a, chunks[size_t(owner)].slot);
           buf_mem[a] = w.w[i].first[lane];
           buf_chunk[a] = owner;
           if (std::find(pb.chunks.begin(), pb.chunks.end(), owner) == pb.chunks.end()) pb.chunks.push_back(owner);
@@ -646,7 +694,8 @@ struct Bench {
     drive_b();
     drive_r();
     dut->devt_ready_i = !hold_devt && ready();
-    dut->hrd_ready_i = ready();
+    bool pair_room = host_reads.empty() || (host_reads.size() == 1 && host_reads.begin()->second.sent == 0);
+    dut->hrd_ready_i = ready() && (!pairs || pair_room);
     dut->hwr_ready_i = !stall_hwr && ready();
     dut->hwrb_ready_i = ready();
     dut->m_buf_awready_i = ready();
@@ -665,6 +714,7 @@ struct Bench {
     bool hrd_fire = dut->hrd_valid_o && dut->hrd_ready_i;
     Bits hrd = from_port(dut->hrd_o, L_HRD.width);
     bool hrdb_fire = dut->hrdb_valid_i && dut->hrdb_ready_o;
+    if (dut->hrdb_valid_i) beat_offers++;
     bool hwr_fire = dut->hwr_valid_o && dut->hwr_ready_i;
     Bits hwr = from_port(dut->hwr_o, L_HWR.width);
     bool hwrb_fire = dut->hwrb_valid_o && dut->hwrb_ready_i;
@@ -986,25 +1036,107 @@ static void test_dgo_under_event_hold(Bench& b) {
   b.run_until_done(b.run.cycle + 100000);
 }
 
-// Host beats taken per cycle for 4 KiB writes, with the host interleaving beats of every read
-static void test_h2c_rate(Bench& b, unsigned offset) {
+// Host and buffer beats of a 4 KiB I/O chunk at a PRP1 offset, with one host read per 512-byte
+// host block. A buffer beat that two reads share is written once by each.
+static void chunk_beats(unsigned offset, unsigned& host_beats, unsigned& buffer_beats) {
+  host_beats = buffer_beats = 0;
+  unsigned done = 0;
+  while (done < PAGE) {
+    uint64_t host = (offset + done) % PAGE;
+    unsigned len = std::min<unsigned>(unsigned(512 - host % 512), unsigned(PAGE - done));
+    host_beats += unsigned((host % 32 + len + 31) / 32);
+    buffer_beats += (done % 32 + len + 31) / 32;
+    done += len;
+  }
+}
+
+// Host beats taken per cycle for 4 KiB writes, with the host interleaving beats of every read.
+// The buffer W channel carries one beat a cycle, so the bound is host beats over buffer beats
+// (129 over 136 at an unaligned offset), and we ask for 95% of it at every offset.
+static void test_h2c_rate(Bench& b, const std::vector<unsigned>& offsets) {
   b.fw_percent = 0;
   b.min_len = b.max_len = 4096;
-  b.host_offset = int(offset);
   b.beat_percent = 100;
   b.chunk_percent = 100;
   b.min_latency = 200;
   b.max_latency = 1000;
   b.h2c_percent = 100;
-  b.to_send = -1;
-  b.run_for(3000);
-  uint64_t start = b.beats_taken;
-  b.run_for(10000);
-  double rate = double(b.beats_taken - start) / 10000.0;
-  b.run.note("PRP1 offset %u: %.3f host beats a cycle", offset, rate);
-  if (offset % 32 == 0) CHECK(b.run, rate >= 0.95, "%.3f host beats a cycle, below 0.95", rate);
-  b.to_send = 0;
-  b.run_until_done(b.run.cycle + 100000);
+  for (unsigned offset : offsets) {
+    b.host_offset = int(offset);
+    b.to_send = -1;
+    b.run_for(3000);
+    uint64_t start = b.beats_taken;
+    b.run_for(10000);
+    double rate = double(b.beats_taken - start) / 10000.0;
+    unsigned host_beats, buffer_beats;
+    chunk_beats(offset, host_beats, buffer_beats);
+    double bound = double(host_beats) / double(buffer_beats);
+    b.run.note("PRP1 offset %u: %.3f host beats a cycle, bound %.3f", offset, rate, bound);
+    CHECK(b.run, rate >= 0.95 * bound, "offset %u: %.3f host beats a cycle, below 0.95 x %.3f", offset, rate, bound);
+    b.to_send = 0;
+    b.run_until_done(b.run.cycle + 100000);
+  }
+}
+
+// Reads that end at every lane, for every host and buffer lane offset, so that the last beat of
+// a read writes its own upper part, a carry merged with its lower part, or both.
+static void test_h2c_last_carry(Bench& b) {
+  const unsigned lengths[] = {4, 8, 28, 32, 36, 60, 64, 92, 100, 124, 480, 508};
+  for (unsigned host = 0; host < 32; host += 4)
+    for (unsigned buf = 0; buf < 32; buf += 4)
+      for (unsigned len : lengths)
+        b.shapes.push_back({host + 32 * unsigned(b.run.range(0, 3)), buf + 32 * unsigned(b.run.range(0, 80)), len});
+  b.ready_percent = 70;
+  b.min_latency = 1;
+  b.max_latency = 60;
+  b.beat_percent = 100;
+  traffic(b, int(b.shapes.size()), 100);
+  b.run.note("%llu two-beat buffer bursts", (unsigned long long)b.two_beat_bursts);
+  CHECK(b.run, b.two_beat_bursts >= 300, "only %llu two-beat buffer bursts", (unsigned long long)b.two_beat_bursts);
+}
+
+// Pairs of chunks of one host read each, with the same number of beats and different
+// rotations. The two reads of a pair are open together and their beats are taken in turn.
+static void pair_traffic(Bench& b, int pairs) {
+  for (int i = 0; i < pairs; i++) {
+    unsigned beats = unsigned(b.run.range(2, 15));
+    unsigned rotation = 0;
+    for (int k = 0; k < 2; k++) {
+      unsigned lane = 4 * unsigned(b.run.range(0, 7));
+      unsigned host = 32 * unsigned(b.run.range(0, 16 - beats)) + lane;
+      unsigned len = 32 * (beats - 1) - lane + 4 * unsigned(b.run.range(1, 8));
+      unsigned buf = 4 * unsigned(b.run.range(0, (PAGE - len) / 4));
+      if (k == 1 && ((buf - host) & 31) == rotation) buf = buf >= 4 ? buf - 4 : buf + 4;
+      rotation = (buf - host) & 31;
+      b.shapes.push_back({host, buf, len});
+    }
+  }
+  b.pairs = true;
+  b.round_robin = true;
+  b.beat_percent = 100;
+  b.chunk_percent = 100;
+  b.min_latency = b.max_latency = 30;
+  uint64_t offers = b.beat_offers, taken = b.beats_taken;
+  traffic(b, 2 * pairs, 100);
+  b.run.note("host beats taken in %.1f%% of the cycles they were offered",
+             100.0 * double(b.beats_taken - taken) / double(b.beat_offers - offers));
+  b.run.note("%llu beats after an open read of another rotation", (unsigned long long)b.lane_switches);
+  CHECK(b.run, b.lane_switches >= uint64_t(pairs) * 4, "only %llu beats after an open read of another rotation",
+        (unsigned long long)b.lane_switches);
+}
+
+static void test_h2c_pair(Bench& b) {
+  pair_traffic(b, 300);
+}
+
+// As h2c_pair, with a bad beat in the middle of a read in about one pair in four. The bad read
+// must not merge a dropped carry into a later beat, and its partner must be whole.
+static void test_h2c_pair_error(Bench& b) {
+  b.read_error_percent = 15;
+  b.bad_in_middle = true;
+  pair_traffic(b, 300);
+  b.run.note("%llu bad beats among open reads", (unsigned long long)b.bad_interleaved);
+  CHECK(b.run, b.bad_interleaved >= 50, "only %llu bad beats among open reads", (unsigned long long)b.bad_interleaved);
 }
 
 int main(int argc, char** argv) {
@@ -1025,9 +1157,15 @@ int main(int argc, char** argv) {
   } else if (t == "errors") {
     test_errors(b);
   } else if (t == "h2c_rate") {
-    test_h2c_rate(b, 0);
+    test_h2c_rate(b, {0});
   } else if (t == "h2c_rate_offset") {
-    test_h2c_rate(b, 4);
+    test_h2c_rate(b, {4, 12, 20, 28});
+  } else if (t == "h2c_last_carry") {
+    test_h2c_last_carry(b);
+  } else if (t == "h2c_pair") {
+    test_h2c_pair(b);
+  } else if (t == "h2c_pair_error") {
+    test_h2c_pair_error(b);
   } else if (t == "c2h_rate") {
     test_c2h_rate(b, 0);
   } else if (t == "c2h_rate_offset") {

@@ -44,28 +44,55 @@ back to the chunk table. When the
 host address and the buffer address of a read have the same offset mod 32,
 every host beat is exactly one buffer beat and is written at once. When
 they differ, a host beat fills the top of one buffer beat and the bottom of
-the next. We then write the first part at once and keep the second as a
-carry, which is merged with the next beat of the same read into one full
-buffer beat. So such a read still costs one buffer beat per host beat, plus
-one at its end.
+the next. We then write the first part at once and keep the second as the
+read's carry, which is merged with the next beat of the same read into one
+full buffer beat. So such a read still costs one buffer beat per host beat,
+plus one at its end.
 
 ===============================  ============================================
 Event                            Buffer write
 ===============================  ============================================
-Beat, no carry                   One beat for the lower part, the upper part
-                                 becomes the carry
-Next beat of the carry's read    One beat with the carry merged in
-Last beat of a read              Its lower part and, if any, its upper part
-                                 as a burst of two beats
-Beat of another read             The carry is first written alone
+First beat of a read             Its lower part, if any, as one beat. The
+                                 upper part becomes the read's carry.
+Next beat of the read            One beat with the carry merged in, however
+                                 many beats of other reads came in between
+Last beat of a read              Its lower part with the carry and, if any,
+                                 its upper part, as a burst of two beats
 Poisoned, UR or CA beat          Nothing, and the read's carry is dropped
 ===============================  ============================================
+
+Every read tracker has a carry of its own, so the host may interleave the
+beats of its reads in any order at no cost. The carries sit in a
+64 x 256-bit ``tn_ram_1r1w`` (four 64 x 64 register files on ASAP7) with a
+valid bit per tracker in flops. Which lanes of a carry are meant is not
+stored, because tn_dma_h2c works them out again from the tracker's rotation
+and first lane when the next beat is placed. The RAM is read as a beat
+enters the slot writer and written as a beat leaves it. When two beats of
+one read come back to back, the second is read in the cycle the first
+writes, and the RAM still returns the old word. The slot writer therefore
+keeps the last carry it wrote in a register and takes that one instead.
 
 Every buffer write is its own burst of one or two beats, so beats of
 different reads can follow each other in any order. ``AWID`` is the chunk
 table index, so B responses find their chunk directly. R is back-pressured
-only when the buffer AW or W channel stalls or a carry has to be written
-alone.
+only when the buffer AW or W channel stalls or the last beat of a read
+writes two beats.
+
+The buffer W channel sets the rate at an unaligned offset. Take a 4 KiB
+chunk at PRP1 offset 4. Its 129 host beats (nine reads) become 136 buffer
+beats, because each of the eight read ends inside the chunk splits one
+buffer beat between two reads, which write it separately. The slot writer
+needs one cycle more, for the first beat of the first read, which only
+leaves a carry. That gives 129 / 137 = 0.94 host beats a cycle at any
+unaligned offset, against 1.0 when the offsets match.
+
+=================  =====================  =================================
+PRP1 offset        Host beats a cycle     Test
+=================  =====================  =================================
+0                  1.000                  dma/h2c_rate
+4, 12, 20, 28      0.942, 0.941, 0.942,   dma/h2c_rate_offset, seed 1
+                   0.942
+=================  =====================  =================================
 
 The chunk table counts reads and buffer writes outstanding per chunk. A read
 counts until its last beat has left the pipeline and a write until its B
@@ -81,8 +108,10 @@ back and their buffer writes answered.
 
 ``move_en_i`` (tn_ctl's ``dispatch_en_o``) falls at a controller reset and
 an FLR, but not at a shutdown. From then on the slot writer drops each beat
-as it would an errored one, except the second beat of a two-beat burst
-whose AW is already queued, so no new buffer write burst is started. Its
+as it would an errored one, and every carry with it, except the second beat
+of a two-beat burst whose AW is already queued, so no new buffer write burst
+is started. ``clr_i`` and ``rst_ni`` clear the carry valid bits, and a RAM word is
+merged only while its valid bit is set. Its
 two-entry AW queue can still hold two bursts at the stop, which is the
 allowance the interface specification gives.
 

@@ -283,7 +283,6 @@ module tn_dma_h2c
   logic wr_busy;
   logic wr_idle;
   chunk_idx_t wr_chunk;
-  chunk_idx_t wr_carry_chunk;
   logic wr_read_done;
   logic wr_bad;
   logic wr_write;
@@ -314,6 +313,8 @@ module tn_dma_h2c
   strb_t s1_host_mask;
   strb_t s1_rot_mask;
   strb_t s1_upper;
+  strb_t s1_prev_mask;
+  strb_t s1_carry_mask;
   logic [LANE_W-1:0] s1_rot;
 
   always_comb begin
@@ -328,6 +329,13 @@ module tn_dma_h2c
     end
     s1_rot_mask = (s1_host_mask << s1_rot) | (s1_host_mask >> (6'd32 - 6'(s1_rot)));
     s1_upper = strb_t'('1) << s1_rot;
+
+    // Lanes of the carry that the previous beat of the read left
+    s1_prev_mask = (s1_beat_q == 4'd1) ? strb_t'('1) << track_rdata.first_lane : '1;
+    s1_carry_mask = ((s1_prev_mask << s1_rot) | (s1_prev_mask >> (6'd32 - 6'(s1_rot)))) & ~s1_upper;
+    if (s1_beat_q == '0) begin
+      s1_carry_mask = '0;
+    end
   end
 
   always_ff @(posedge clk_i) begin
@@ -371,43 +379,43 @@ module tn_dma_h2c
       .LANE_W     (LANE_W),
       .BEAT_W     (BEAT_W)
   ) u_wr (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .clr_i          (clr_i),
-      .busy_o         (wr_busy),
-      .idle_o         (wr_idle),
-      .move_en_i      (move_en_i),
-      .beat_valid_i   (s1_valid_q),
-      .beat_ready_o   (wr_ready),
-      .beat_data_i    (s1_data_q),
-      .beat_track_i   (s1_track_q),
-      .beat_chunk_i   (track_rdata.chunk),
-      .beat_last_i    (s1_last_q),
-      .beat_bad_i     (s1_bad_q),
-      .beat_rot_i     (s1_rot),
-      .beat_pos_i     (s1_pos[BEAT_W+4:5]),
-      .beat_mask0_i   (s1_rot_mask & s1_upper),
-      .beat_mask1_i   (s1_rot_mask & ~s1_upper),
-      .chunk_o        (wr_chunk),
-      .base_i         (chunk_base_q[wr_chunk]),
-      .carry_chunk_o  (wr_carry_chunk),
-      .carry_base_i   (chunk_base_q[wr_carry_chunk]),
-      .read_done_o    (wr_read_done),
-      .bad_o          (wr_bad),
-      .write_o        (wr_write),
-      .write_chunk_o  (wr_write_chunk),
-      .m_buf_awvalid_o(m_buf_awvalid_o),
-      .m_buf_awready_i(m_buf_awready_i),
-      .m_buf_awid_o   (m_buf_awid_o),
-      .m_buf_awaddr_o (m_buf_awaddr_o),
-      .m_buf_awlen_o  (m_buf_awlen_o),
-      .m_buf_awsize_o (m_buf_awsize_o),
-      .m_buf_awburst_o(m_buf_awburst_o),
-      .m_buf_wvalid_o (m_buf_wvalid_o),
-      .m_buf_wready_i (m_buf_wready_i),
-      .m_buf_wdata_o  (m_buf_wdata_o),
-      .m_buf_wstrb_o  (m_buf_wstrb_o),
-      .m_buf_wlast_o  (m_buf_wlast_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .clr_i            (clr_i),
+      .ret_i            (ret_i),
+      .busy_o           (wr_busy),
+      .idle_o           (wr_idle),
+      .move_en_i        (move_en_i),
+      .beat_valid_i     (s1_valid_q),
+      .beat_ready_o     (wr_ready),
+      .beat_data_i      (s1_data_q),
+      .beat_track_i     (s1_track_q),
+      .beat_chunk_i     (track_rdata.chunk),
+      .beat_last_i      (s1_last_q),
+      .beat_bad_i       (s1_bad_q),
+      .beat_rot_i       (s1_rot),
+      .beat_pos_i       (s1_pos[BEAT_W+4:5]),
+      .beat_mask0_i     (s1_rot_mask & s1_upper),
+      .beat_mask1_i     (s1_rot_mask & ~s1_upper),
+      .beat_carry_mask_i(s1_carry_mask),
+      .chunk_o          (wr_chunk),
+      .base_i           (chunk_base_q[wr_chunk]),
+      .read_done_o      (wr_read_done),
+      .bad_o            (wr_bad),
+      .write_o          (wr_write),
+      .write_chunk_o    (wr_write_chunk),
+      .m_buf_awvalid_o  (m_buf_awvalid_o),
+      .m_buf_awready_i  (m_buf_awready_i),
+      .m_buf_awid_o     (m_buf_awid_o),
+      .m_buf_awaddr_o   (m_buf_awaddr_o),
+      .m_buf_awlen_o    (m_buf_awlen_o),
+      .m_buf_awsize_o   (m_buf_awsize_o),
+      .m_buf_awburst_o  (m_buf_awburst_o),
+      .m_buf_wvalid_o   (m_buf_wvalid_o),
+      .m_buf_wready_i   (m_buf_wready_i),
+      .m_buf_wdata_o    (m_buf_wdata_o),
+      .m_buf_wstrb_o    (m_buf_wstrb_o),
+      .m_buf_wlast_o    (m_buf_wlast_o)
   );
 
   assign m_buf_bready_o = 1'b1;

@@ -3,7 +3,8 @@
 // Takes one host beat a cycle, already placed by tn_dma_h2c (lane rotation,
 // slot beat and masks), and turns it into buffer write bursts of one or two
 // beats. A beat that straddles two slot beats leaves its upper part as a
-// carry, which is merged into the next beat of the same read.
+// carry of its read tracker, kept in a RAM, and the next beat of that read
+// merges it, however many beats of other reads come in between.
 module tn_dma_h2c_wr
   import tn_pkg::*;
 #(
@@ -15,6 +16,7 @@ module tn_dma_h2c_wr
     input  logic clk_i,
     input  logic rst_ni,
     input  logic clr_i,
+    input  logic ret_i,
     output logic busy_o,
     output logic idle_o,
     input  logic move_en_i,
@@ -31,11 +33,10 @@ module tn_dma_h2c_wr
     input  logic  [            BEAT_W-1:0] beat_pos_i,
     input  strb_t                          beat_mask0_i,
     input  strb_t                          beat_mask1_i,
+    input  strb_t                          beat_carry_mask_i,
     // Chunk lookups and accounting
     output logic  [       CHUNK_IDX_W-1:0] chunk_o,
     input  logic  [BADDR_W-PAGE_SHIFT-1:0] base_i,
-    output logic  [       CHUNK_IDX_W-1:0] carry_chunk_o,
-    input  logic  [BADDR_W-PAGE_SHIFT-1:0] carry_base_i,
     output logic                           read_done_o,
     output logic                           bad_o,
     output logic                           write_o,
@@ -57,6 +58,8 @@ module tn_dma_h2c_wr
 
   `include "tn_assert.svh"
 
+  localparam int unsigned TRACKS = 1 << TRACK_IDX_W;
+
   typedef logic [CHUNK_IDX_W-1:0] chunk_idx_t;
   typedef logic [TRACK_IDX_W-1:0] track_idx_t;
 
@@ -70,6 +73,8 @@ module tn_dma_h2c_wr
   logic [BEAT_W-1:0] s2_beat_q;
   strb_t s2_mask0_q;
   strb_t s2_mask1_q;
+  strb_t s2_carry_mask_q;
+  logic s2_carry_fwd_q;
   logic s2_second_q;
 
   typedef struct packed {
@@ -122,17 +127,34 @@ module tn_dma_h2c_wr
     end
   end
 
+  // Carry lookup
+  // The carry RAM is read as the beat enters this stage. When the beat ahead
+  // writes the same tracker's carry in that cycle, the RAM still returns the
+  // old word, so we take the new carry from carry_last_q instead.
+  logic [TRACKS-1:0] carry_valid_q;
+  data_t carry_last_q;
+  data_t carry_rdata;
+  logic carry_load;
+  logic carry_clear;
+  logic same_track_done;
+  logic carry_on;
+
+  assign same_track_done = s2_valid_q && s2_done && (s2_track_q == beat_track_i);
+  assign carry_on = same_track_done ? carry_load : carry_valid_q[beat_track_i];
+
   always_ff @(posedge clk_i) begin
     if (s2_load) begin
-      s2_data_q  <= beat_data_i;
-      s2_track_q <= beat_track_i;
-      s2_chunk_q <= beat_chunk_i;
-      s2_last_q  <= beat_last_i;
-      s2_bad_q   <= beat_bad_i;
-      s2_rot_q   <= beat_rot_i;
-      s2_beat_q  <= beat_pos_i;
-      s2_mask0_q <= beat_mask0_i;
-      s2_mask1_q <= beat_mask1_i;
+      s2_data_q       <= beat_data_i;
+      s2_track_q      <= beat_track_i;
+      s2_chunk_q      <= beat_chunk_i;
+      s2_last_q       <= beat_last_i;
+      s2_bad_q        <= beat_bad_i;
+      s2_rot_q        <= beat_rot_i;
+      s2_beat_q       <= beat_pos_i;
+      s2_mask0_q      <= beat_mask0_i;
+      s2_mask1_q      <= beat_mask1_i;
+      s2_carry_mask_q <= carry_on ? beat_carry_mask_i : '0;
+      s2_carry_fwd_q  <= same_track_done && carry_load;
     end
   end
 
@@ -144,36 +166,21 @@ module tn_dma_h2c_wr
         | (s2_data_q >> ({1'b0, ~s2_rot_q, 3'b000} + 9'd8));
   end
 
-  // A host beat that is not lane aligned fills the top of one slot beat and
-  // the bottom of the next. We hold that bottom part as a carry and merge it
-  // with the next beat of the same read, so a read costs one buffer beat
-  // per host beat. A beat of another read flushes the carry first, and the
-  // last beat of a read writes its carry at once as a second burst beat.
-  logic carry_valid_q;
-  track_idx_t carry_track_q;
-  chunk_idx_t carry_chunk_q;
-  logic [BEAT_W-1:0] carry_beat_q;
-  data_t carry_data_q;
-  strb_t carry_mask_q;
-
-  logic carry_same;
-  logic carry_flush;
+  // Merge with the carry
+  data_t carry_data;
   data_t low_data;
   strb_t low_mask;
-  logic low_has;
-  logic high_has;
-  logic s2_two;
-  logic carry_load;
-  logic carry_clear;
+  logic  low_has;
+  logic  high_has;
+  logic  s2_two;
+
+  assign carry_data = s2_carry_fwd_q ? carry_last_q : carry_rdata;
 
   always_comb begin
-    carry_same  = carry_valid_q && (carry_track_q == s2_track_q);
-    carry_flush = s2_valid_q && !s2_second_q && carry_valid_q && !carry_same && !s2_bad_q;
     for (int unsigned lane = 0; lane < STRB_W; lane++) begin
-      low_data[8*lane+:8] = (carry_same && carry_mask_q[lane]) ? carry_data_q[8*lane+:8]
-          : s2_rotated[8*lane+:8];
+      low_data[8*lane+:8] = s2_carry_mask_q[lane] ? carry_data[8*lane+:8] : s2_rotated[8*lane+:8];
     end
-    low_mask = s2_mask0_q | (carry_same ? carry_mask_q : '0);
+    low_mask = s2_mask0_q | s2_carry_mask_q;
     low_has  = (low_mask != '0);
     high_has = (s2_mask1_q != '0);
     s2_two   = s2_last_q && low_has && high_has;
@@ -195,20 +202,12 @@ module tn_dma_h2c_wr
     if (s2_valid_q) begin
       if (s2_drop) begin
         s2_done = 1'b1;
-        carry_clear = carry_same;
+        carry_clear = 1'b1;
       end else if (s2_second_q) begin
         w_in = '{data: s2_rotated, strb: s2_mask1_q, last: 1'b1};
         if (w_in_ready) begin
           s2_push_w = 1'b1;
           s2_done   = 1'b1;
-        end
-      end else if (carry_flush) begin
-        aw_in = '{id: carry_chunk_q, addr: {carry_base_i, carry_beat_q, 5'b0}, two: 1'b0};
-        w_in  = '{data: carry_data_q, strb: carry_mask_q, last: 1'b1};
-        if (aw_in_ready && w_in_ready) begin
-          s2_push_aw  = 1'b1;
-          s2_push_w   = 1'b1;
-          carry_clear = 1'b1;
         end
       end else if (low_has || (s2_last_q && high_has)) begin
         aw_in.id   = s2_chunk_q;
@@ -218,11 +217,11 @@ module tn_dma_h2c_wr
         w_in.strb  = low_has ? low_mask : s2_mask1_q;
         w_in.last  = !s2_two;
         if (aw_in_ready && w_in_ready) begin
-          s2_push_aw = 1'b1;
-          s2_push_w = 1'b1;
-          s2_done = !s2_two;
-          carry_load = !s2_last_q && high_has;
-          carry_clear = s2_last_q || !high_has;
+          s2_push_aw  = 1'b1;
+          s2_push_w   = 1'b1;
+          s2_done     = !s2_two;
+          carry_load  = !s2_last_q && high_has;
+          carry_clear = !carry_load;
         end
       end else begin
         // Nothing for this slot beat yet, only a carry for the next one
@@ -233,31 +232,42 @@ module tn_dma_h2c_wr
     end
   end
 
+  // Carry store
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      carry_valid_q <= 1'b0;
-    end else if (clr_i) begin
-      carry_valid_q <= 1'b0;
+      carry_valid_q <= '0;
+    end else if (clr_i || !move_en_i) begin
+      carry_valid_q <= '0;
     end else if (carry_load) begin
-      carry_valid_q <= 1'b1;
-    end else if (carry_clear || !move_en_i) begin
-      carry_valid_q <= 1'b0;
+      carry_valid_q[s2_track_q] <= 1'b1;
+    end else if (carry_clear) begin
+      carry_valid_q[s2_track_q] <= 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (carry_load) begin
-      carry_track_q <= s2_track_q;
-      carry_chunk_q <= s2_chunk_q;
-      carry_beat_q  <= s2_beat_q + 1'b1;
-      carry_data_q  <= s2_rotated;
-      carry_mask_q  <= s2_mask1_q;
+      carry_last_q <= s2_rotated;
     end
   end
 
+  tn_ram_1r1w #(
+      .DEPTH(TRACKS),
+      .WIDTH(DATA_W)
+  ) u_carry (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .ret_i  (ret_i),
+      .we_i   (carry_load && !ret_i),
+      .waddr_i(s2_track_q),
+      .wdata_i(s2_rotated),
+      .re_i   (s2_load && !ret_i),
+      .raddr_i(beat_track_i),
+      .rdata_o(carry_rdata)
+  );
+
   // Chunk lookups and accounting
   assign chunk_o = s2_chunk_q;
-  assign carry_chunk_o = carry_chunk_q;
   assign read_done_o = s2_done && s2_last_q;
   assign bad_o = s2_valid_q && s2_bad_q;
   assign write_o = s2_push_aw;
@@ -308,14 +318,16 @@ module tn_dma_h2c_wr
   assign m_buf_wlast_o = w_out.last;
 
   assign busy_o = s2_valid_q || aw_out_valid || w_out_valid;
-  assign idle_o = !s2_valid_q && !carry_valid_q && (aw_count == '0) && (w_count == '0);
+  assign idle_o = !s2_valid_q && (carry_valid_q == '0) && (aw_count == '0) && (w_count == '0);
 
   // Checks
   `TN_ASSERT_IMPL(NoAwQueuedWhenStopped, !$past(move_en_i) && !move_en_i, aw_count <= $past
                   (aw_count), clk_i, rst_ni && !clr_i)
   `TN_ASSERT_IMPL(WriteInPage, s2_push_aw, 8'(aw_in.addr[PAGE_SHIFT-1:5]) + 8'(aw_in.two) < 8'd128,
                   clk_i, rst_ni)
-  `TN_ASSERT_IMPL(CarryIsNextBeat, s2_valid_q && carry_same, carry_beat_q == s2_beat_q, clk_i,
-                  rst_ni)
+  `TN_ASSERT_IMPL(CarryBelowRotation, s2_valid_q,
+                  (s2_carry_mask_q & (strb_t'('1) << s2_rot_q)) == '0, clk_i, rst_ni)
+  `TN_ASSERT_IMPL(CarryGoneAtReadEnd, $past(read_done_o), !carry_valid_q[$past(s2_track_q)], clk_i,
+                  rst_ni && !clr_i)
 
 endmodule

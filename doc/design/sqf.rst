@@ -76,7 +76,8 @@ error          A beat of the read came back with an error
 held           The read arrived without error and not all of its SQEs have
                been read out of the buffer
 SQID, CQID     From the grant and the reply
-count, max     Reply count and reserved tags
+count          Tags reserved by the grant until the reply, then the reply
+               count
 asked          Grant count, for the credit sent back to tn_arb
 beat           Beats taken so far, bit 0 tells the half
 older          One bit per other entry: an older listed fetch of the same SQ
@@ -155,6 +156,16 @@ and no reserve, SQE, completion info or ``fdone`` is waiting to go out.
 drop, a fetch in the ready FIFO, a row being read out, an error pulse, a
 free list refill and an ``fdone`` ready to go. Waiting for a reply or for
 beats is not busy.
+
+Storage that control state reads has a reset, even where a valid or a
+select hides it. Synthesis may merge such a select into the logic behind
+it, and a netlist started from unknown state would then carry the unknown
+value of an unwritten entry into the pool counts. The fields with a reset
+are the SQID, count and grant count of each fetch table entry, the entry
+index and length in the request FIFO, the whole ready FIFO, the SQID of the
+row being read out and the refund to tn_arb, whose class credits add it.
+The CQIDs, the SQE buffer, the tag RAMs and the payload registers towards
+tn_cmd, tn_cq and tn_qtab have none.
 
 The assertions check the handshakes of ``rsv``, ``hrd``, ``fdone`` and
 ``sqe``, replies and beats for the right entries, the beat count at the

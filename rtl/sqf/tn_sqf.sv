@@ -89,8 +89,8 @@ module tn_sqf
   logic [ENTRIES-1:0] held_q;
   qid_t [ENTRIES-1:0] qid_q;
   qid_t [ENTRIES-1:0] cqid_q;
+  // Tags reserved by the grant until the reply, then the reply count
   count_t [ENTRIES-1:0] count_q;
-  count_t [ENTRIES-1:0] max_q;
   count_t [ENTRIES-1:0] asked_q;
   logic [ENTRIES-1:0][BEAT_W-1:0] beat_q;
   // older_q[i][j]: entry j is an older fetch of the same SQ as entry i
@@ -170,8 +170,11 @@ module tn_sqf
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (rsv_rsp_valid_i) begin
+  // The refund goes into the class credits of tn_arb, so it has a reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refund_q <= '0;
+    end else if (rsv_rsp_valid_i) begin
       refund_q <= '{qid: rsv_rsp_i.qid, count: unused};
     end
   end
@@ -210,13 +213,14 @@ module tn_sqf
           ctx: rctx_t'(rsp_fidx)
       };
 
-  // The length goes into the read credits of tn_hif, so its storage has a reset
-  localparam hrd_req_t READ_LEN_MASK = '{len: '1, default: '0};
+  // The length goes into the read credits of tn_hif and the entry index into
+  // our own table and pool counts, so their storage has a reset
+  localparam hrd_req_t READ_RESET_MASK = '{len: '1, ctx: rctx_t'({FIDX_W{1'b1}}), default: '0};
 
   tn_fifo #(
       .WIDTH     ($bits(hrd_req_t)),
       .DEPTH     (ENTRIES),
-      .RESET_MASK(READ_LEN_MASK)
+      .RESET_MASK(READ_RESET_MASK)
   ) u_rd_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -338,9 +342,11 @@ module tn_sqf
   qid_t row_sqid_q, row_cqid_q;
   logic [1:0] sqe_count;
 
+  // Every bit is control, so all of them have a reset
   tn_fifo #(
-      .WIDTH(FIDX_W),
-      .DEPTH(ENTRIES)
+      .WIDTH     (FIDX_W),
+      .DEPTH     (ENTRIES),
+      .RESET_MASK('1)
   ) u_ready_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -380,10 +386,18 @@ module tn_sqf
     end
   end
 
+  // The SQID picks the tag pool to pop, so it has a reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_sqid_q <= '0;
+    end else if (row_read) begin
+      row_sqid_q <= qid_q[ready_fidx];
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (row_read) begin
       row_fidx_q <= ready_fidx;
-      row_sqid_q <= qid_q[ready_fidx];
       row_cqid_q <= cqid_q[ready_fidx];
     end
   end
@@ -577,7 +591,7 @@ module tn_sqf
   avail_t [1:0] avail_add, avail_sub;
   count_t rsp_refund;
 
-  assign rsp_refund = rsp_keep ? max_q[rsp_fidx] - rsv_rsp_i.count : max_q[rsp_fidx];
+  assign rsp_refund = rsp_keep ? count_q[rsp_fidx] - rsv_rsp_i.count : count_q[rsp_fidx];
 
   always_comb begin
     retire = '0;
@@ -700,15 +714,30 @@ module tn_sqf
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (grant_accept) begin
-      qid_q[free_fidx]   <= grant_i.qid;
-      max_q[free_fidx]   <= grant_max;
-      asked_q[free_fidx] <= grant_i.count;
+  // These fields reach the pool counts, the age order and the refund valid.
+  // They have a reset because synthesis may merge the select in front of an
+  // unwritten entry into the logic behind it, and a gate-level run would then
+  // see the counts go unknown after reset.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      qid_q   <= '0;
+      count_q <= '0;
+      asked_q <= '0;
+    end else begin
+      if (grant_accept) begin
+        qid_q[free_fidx]   <= grant_i.qid;
+        count_q[free_fidx] <= grant_max;
+        asked_q[free_fidx] <= grant_i.count;
+      end
+      if (rsp_keep) begin
+        count_q[rsp_fidx] <= rsv_rsp_i.count;
+      end
     end
+  end
+
+  always_ff @(posedge clk_i) begin
     if (rsp_keep) begin
-      count_q[rsp_fidx] <= rsv_rsp_i.count;
-      cqid_q[rsp_fidx]  <= rsv_rsp_i.cqid;
+      cqid_q[rsp_fidx] <= rsv_rsp_i.cqid;
     end
   end
 
@@ -734,7 +763,7 @@ module tn_sqf
   `TN_ASSERT_HANDSHAKE(SqfSqeStable, sqe_valid_o, sqe_ready_i, sqe_o, clk_i, rst_ni && !clr_i)
   `TN_ASSERT(
       SqfRspForReserved,
-      !rsv_rsp_valid_i || (used_q[rsp_fidx] && !listed_q[rsp_fidx] && qid_q[rsp_fidx] == rsv_rsp_i.qid && rsv_rsp_i.count <= max_q[rsp_fidx]),
+      !rsv_rsp_valid_i || (used_q[rsp_fidx] && !listed_q[rsp_fidx] && qid_q[rsp_fidx] == rsv_rsp_i.qid && rsv_rsp_i.count <= count_q[rsp_fidx]),
       clk_i, rst_ni)
   `TN_ASSERT(SqfBeatForListed, !beat_accept || (listed_q[beat_fidx] && !arrived_q[beat_fidx]),
              clk_i, rst_ni)

@@ -371,8 +371,8 @@ module tn_sqf_fv
       table_ok &= !u_sqf.held_q[i] || (u_sqf.used_q[i] && u_sqf.arrived_q[i]
           && !u_sqf.error_q[i] && read_done_q[i] && !read_bad_q[i]);
       if (u_sqf.used_q[i] && !u_sqf.listed_q[i] && !u_sqf.held_q[i]) begin
-        table_ok &= u_sqf.max_q[i] <= 4'(MAX_FETCH);
-        owed[(u_sqf.qid_q[i] == '0)?0 : 1] += owed_t'(u_sqf.max_q[i]);
+        table_ok &= u_sqf.count_q[i] <= 4'(MAX_FETCH);
+        owed[(u_sqf.qid_q[i] == '0)?0 : 1] += owed_t'(u_sqf.count_q[i]);
       end
       if (u_sqf.listed_q[i] || u_sqf.held_q[i]) begin
         table_ok &= u_sqf.count_q[i] != '0 && u_sqf.count_q[i] <= 4'(MAX_FETCH);
@@ -397,8 +397,9 @@ module tn_sqf_fv
 
   // Every fetch entry waits in exactly one place: the reserve register, our
   // reserve queue, the read FIFO or our read queue
-  // The read FIFO keeps the length in its storage bits with a reset
-  localparam hrd_req_t FIFO_LEN_BITS = '{len: '1, default: '0};
+  // The read FIFO keeps the length and the entry index in its storage bits
+  // with a reset
+  localparam hrd_req_t FIFO_RESET_BITS = '{len: '1, ctx: rctx_t'({FIDX_W{1'b1}}), default: '0};
 
   hrd_req_t [RD_SLOTS-1:0] fifo_word;
   logic [RD_SLOTS-1:0] fifo_held;
@@ -420,14 +421,14 @@ module tn_sqf_fv
     ready_rptr = num_t'(u_sqf.u_ready_fifo.rptr_q);
     ready_count = num_t'(u_sqf.u_ready_fifo.count_q);
     ready_valid = ready_count != '0;
-    ready_fidx = u_sqf.u_ready_fifo.mem_q[4'(ready_rptr)];
+    ready_fidx = u_sqf.u_ready_fifo.mem_reset_q[4'(ready_rptr)];
     ready_where = '0;
     ready_ok = ready_count <= num_t'(FETCH_ENTRIES)
         && 4'(u_sqf.u_ready_fifo.wptr_q) == 4'(ready_rptr + ready_count)
         && (ready_valid ? (4'(u_sqf.ready_index_q) < u_sqf.count_q[ready_fidx])
         : (u_sqf.ready_index_q == '0));
     for (int unsigned k = 0; k < FETCH_ENTRIES; k++) begin
-      ready_word[k] = u_sqf.u_ready_fifo.mem_q[k];
+      ready_word[k] = u_sqf.u_ready_fifo.mem_reset_q[k];
       ready_slot[k] = 4'(num_t'(k) - ready_rptr) < 4'(ready_count) || ready_count == 5'd16;
       if (ready_slot[k]) begin
         ready_where[ready_word[k]][k] = 1'b1;
@@ -447,8 +448,8 @@ module tn_sqf_fv
     fifo_rptr  = num_t'(u_sqf.u_rd_fifo.rptr_q);
     fifo_count = num_t'(u_sqf.u_rd_fifo.count_q);
     for (int unsigned k = 0; k < RD_SLOTS; k++) begin
-      fifo_word[k] = (u_sqf.u_rd_fifo.mem_q[k] & ~FIFO_LEN_BITS)
-          | (u_sqf.u_rd_fifo.mem_reset_q[k] & FIFO_LEN_BITS);
+      fifo_word[k] = (u_sqf.u_rd_fifo.mem_q[k] & ~FIFO_RESET_BITS)
+          | (u_sqf.u_rd_fifo.mem_reset_q[k] & FIFO_RESET_BITS);
       fifo_held[k] = 4'(num_t'(k) - fifo_rptr) < 4'(fifo_count) || fifo_count == 5'd16;
     end
 
@@ -463,13 +464,13 @@ module tn_sqf_fv
     if (u_sqf.rsv_valid_q) begin
       rsv_where[u_sqf.rsv_q.fidx][OPEN_MAX] = 1'b1;
       reads_ok &= u_sqf.qid_q[u_sqf.rsv_q.fidx] == u_sqf.rsv_q.qid
-          && u_sqf.max_q[u_sqf.rsv_q.fidx] == u_sqf.rsv_q.max_count;
+          && u_sqf.count_q[u_sqf.rsv_q.fidx] == u_sqf.rsv_q.max_count;
     end
     for (int unsigned k = 0; k < OPEN_MAX; k++) begin
       if (k < 32'(rsv_cnt_q)) begin
         rsv_where[rsv_open_q[k].fidx][k] = 1'b1;
         reads_ok &= u_sqf.qid_q[rsv_open_q[k].fidx] == rsv_open_q[k].qid
-            && u_sqf.max_q[rsv_open_q[k].fidx] == rsv_open_q[k].max_count;
+            && u_sqf.count_q[rsv_open_q[k].fidx] == rsv_open_q[k].max_count;
       end
     end
 

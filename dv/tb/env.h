@@ -260,8 +260,12 @@ class Env {
       }
     };
     bar.on_write_b = [this](const RegOp& op) {
-      if (op.addr >= 0x2000 && op.addr < 0x2000 + 16 * NUM_QUEUES && (op.addr & 15) == 12 && (op.data & 1))
-        ref.msix.write((op.addr - 0x2000) / 16, 3, op.data, now);
+      if (op.addr >= 0x2000 && op.addr < 0x2000 + 16 * NUM_QUEUES && (op.addr & 15) == 12) {
+        if (op.data & 1)
+          ref.msix.write((op.addr - 0x2000) / 16, 3, op.data, now);
+        else
+          ref.coal.unmask_answered((op.addr - 0x2000) / 16, op.accepted, now);
+      }
       // A controller reset begins when CC.EN first reads 0
       if (op.addr == R_CC) {
         if (cc_en_ && !(op.data & 1)) ref.coal.reset_begin(now);
@@ -269,7 +273,10 @@ class Env {
       }
     };
     ref.coal.port_wait = [this](uint64_t from, uint64_t to) { return port_busy(from, to); };
-    ref.msix.on_block = [this](unsigned v, bool blocked, uint64_t at) { ref.coal.blocked(v, blocked, at); };
+    ref.coal.ready_through = [this](uint64_t from, uint64_t to) { return awready_through(from, to); };
+    ref.msix.on_block = [this](unsigned v, bool blocked, uint64_t at, bool side_band) {
+      ref.coal.blocked(v, blocked, at, side_band);
+    };
     be.on_desc = [this](const BeDesc& d) { on_be_desc(d); };
     be.on_rsp = [this](const BeDesc& d, unsigned s) {
       rsp_cycle_[d.tag] = now;
@@ -451,7 +458,7 @@ class Env {
       for (auto& m : msix_masked) m = true;
       ref.msix.reset(now);
     }
-    coal_restart();
+    coal_restart(hard);
     fw_epoch++;
     held_tags.clear();
     tag_cmd_.clear();
@@ -1493,6 +1500,7 @@ class Env {
         if ((w.strb[b] >> i) & 1) bytes.push_back({start + 32 * b + i, w.data[b][i]});
     aw_log.push_back(w.aw_cycle);
     ref.msix.aw(w.aw_cycle);
+    ref.coal.aw(w.aw_cycle);
     if (bytes.empty()) return;
     uint64_t a0 = bytes.front().first;
 
@@ -1524,6 +1532,10 @@ class Env {
       if (coal_checks) {
         std::string off = ref.coal.message(v, w.aw_cycle);
         TB_CHECK(off.empty(), "MSI-X coalescing: %s", off.c_str());
+        if (!msix_ref_checks) {
+          std::string late = ref.msix.late_limits(v, w.aw_cycle, ready);
+          TB_CHECK(late.empty(), "MSI-X %s", late.c_str());
+        }
       }
       if (msix_ref_checks) TB_CHECK(wrong.empty(), "MSI-X %s", wrong.c_str());
       if (on_msix_write) on_msix_write(v, w, a0, data);
@@ -1643,11 +1655,14 @@ class Env {
   }
 
   // Coalescing model after a reset or enable: nothing open, and masked
-  // vectors left until they can signal again
-  void coal_restart() {
-    ref.coal.clear();
+  // vectors known to have a clear pending bit or else either. Before the
+  // coalescing checks start, every CQE owed its own message, so the MSI-X
+  // model knows the bit.
+  void coal_restart(bool hard = false) {
+    ref.coal.clear(now, hard);
     for (unsigned v = 0; v < NUM_QUEUES; v++)
-      if (!ref.msix.deliverable(v)) ref.coal.blocked(v, true, now);
+      if (!ref.msix.deliverable(v))
+        ref.coal.start_masked(v, now, !hard && (ref.msix.pba(v) || ref.msix.vec[v].owed > 0));
   }
 
   // Turns the coalescing checks on from this cycle
@@ -1818,14 +1833,19 @@ class Env {
         }
     const CoalRef& c = ref.coal;
     auto margin = [](int64_t m) { return (long long)(m == INT64_MAX ? -1 : m); };
-    std::printf("FIGURE coalescing model: %llu CQEs, %llu messages (%llu timer, %llu unjudged under a mask, %llu "
+    std::printf("FIGURE coalescing model: %llu CQEs, %llu messages (%llu timer, %llu unjudged, %llu "
                 "after a reset), most states %llu, late by the stamp limit %llu\n",
                 (unsigned long long)c.cqes, (unsigned long long)c.messages, (unsigned long long)c.timer_messages,
                 (unsigned long long)c.loose_messages, (unsigned long long)c.optional_messages,
                 (unsigned long long)c.most_states, (unsigned long long)c.stamp_grants);
+    std::printf("FIGURE coalescing under masks: %llu mask events, %llu unmasks, %llu late messages, %llu releases, "
+                "%llu PBA reads judged\n",
+                (unsigned long long)c.masks, (unsigned long long)c.unmasks, (unsigned long long)c.late_messages,
+                (unsigned long long)c.release_messages, (unsigned long long)c.pba_reads);
     std::printf("FIGURE coalescing margins in cycles: at once %lld early and %lld late, timer %lld early and %lld "
-                "late\n",
-                margin(c.least_early[0]), margin(c.least_late[0]), margin(c.least_early[1]), margin(c.least_late[1]));
+                "late, release %lld early and %lld late\n",
+                margin(c.least_early[0]), margin(c.least_late[0]), margin(c.least_early[1]), margin(c.least_late[1]),
+                margin(c.least_early[2]), margin(c.least_late[2]));
   }
 
   // Host data bytes written for a command so far

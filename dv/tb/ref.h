@@ -160,7 +160,7 @@ class MsixRef {
   Vector vec[NUM_QUEUES];
   bool fmask = false, enabled = true;
   bool pins_off = false;
-  std::function<void(unsigned v, bool blocked, uint64_t s)> on_block;
+  std::function<void(unsigned v, bool blocked, uint64_t s, bool side_band)> on_block;
   uint64_t pins_at = 0;     // cycle S of the last function mask or disable
   unsigned late_total = 0;  // messages of any vector from then on
   unsigned late_most = 0, late_total_most = 0;
@@ -314,7 +314,7 @@ class MsixRef {
       late_total = 0;
     }
     pins_off = off;
-    for (unsigned v = 0; v < NUM_QUEUES; v++) update(v, s);
+    for (unsigned v = 0; v < NUM_QUEUES; v++) update(v, s, true);
   }
 
   // A CQE on vector v with its AW handshake in cycle aw, after aw() has
@@ -370,23 +370,12 @@ class MsixRef {
     if (x.blocked && aw >= x.blocked_at) {
       x.late++;
       late_most = std::max(late_most, x.late);
-      bool by_pins = pins_off && aw >= pins_at;
-      if (by_pins) late_total_most = std::max(late_total_most, ++late_total);
+      if (pins_off && aw >= pins_at) late_total_most = std::max(late_total_most, ++late_total);
       want = x.owed || !x.release ? x.at_block : x.at_release;
       if (!x.owed && !x.release)
         std::snprintf(why, sizeof why, "message of vector %u after its mask with no CQE before it", v);
-      else if (x.late > MSIX_LATE_MESSAGES)
-        std::snprintf(why, sizeof why, "vector %u sent message %u from cycle %llu of its mask, limit %u", v, x.late,
-                      (unsigned long long)x.blocked_at, MSIX_LATE_MESSAGES);
-      else if (by_pins && late_total > MSIX_LATE_MESSAGES)
-        std::snprintf(why, sizeof why, "message %u in all from cycle %llu of the function mask or disable, limit %u",
-                      late_total, (unsigned long long)pins_at, MSIX_LATE_MESSAGES);
-      else if (x.handshakes > MSIX_LATE_HANDSHAKES)
-        std::snprintf(why, sizeof why, "message of masked vector %u is AW handshake %u from cycle %llu, limit %u", v,
-                      x.handshakes, (unsigned long long)x.blocked_at, MSIX_LATE_HANDSHAKES);
-      else if (aw > x.blocked_at + MSIX_LATE_CYCLES && ready_through(x.blocked_at, x.blocked_at + MSIX_LATE_CYCLES))
-        std::snprintf(why, sizeof why, "message of masked vector %u in cycle S + %llu with AWREADY high, limit %llu", v,
-                      (unsigned long long)(aw - x.blocked_at), (unsigned long long)MSIX_LATE_CYCLES);
+      else
+        std::snprintf(why, sizeof why, "%s", late_limits(v, aw, ready_through).c_str());
       settle_one(x);
     } else if (x.blocked) {
       // AW before cycle S of the mask
@@ -413,6 +402,27 @@ class MsixRef {
     return why;
   }
 
+  // Late limits of a message of a blocked vector with its AW handshake in
+  // cycle aw, after message() has counted it
+  std::string late_limits(unsigned v, uint64_t aw, const std::function<bool(uint64_t, uint64_t)>& ready_through) const {
+    const Vector& x = vec[v];
+    char why[200] = "";
+    if (!x.blocked || aw < x.blocked_at) return why;
+    if (x.late > MSIX_LATE_MESSAGES)
+      std::snprintf(why, sizeof why, "vector %u sent message %u from cycle %llu of its mask, limit %u", v, x.late,
+                    (unsigned long long)x.blocked_at, MSIX_LATE_MESSAGES);
+    else if (pins_off && aw >= pins_at && late_total > MSIX_LATE_MESSAGES)
+      std::snprintf(why, sizeof why, "message %u in all from cycle %llu of the function mask or disable, limit %u",
+                    late_total, (unsigned long long)pins_at, MSIX_LATE_MESSAGES);
+    else if (x.handshakes > MSIX_LATE_HANDSHAKES)
+      std::snprintf(why, sizeof why, "message of masked vector %u is AW handshake %u from cycle %llu, limit %u", v,
+                    x.handshakes, (unsigned long long)x.blocked_at, MSIX_LATE_HANDSHAKES);
+    else if (aw > x.blocked_at + MSIX_LATE_CYCLES && ready_through(x.blocked_at, x.blocked_at + MSIX_LATE_CYCLES))
+      std::snprintf(why, sizeof why, "message of masked vector %u in cycle S + %llu with AWREADY high, limit %llu", v,
+                    (unsigned long long)(aw - x.blocked_at), (unsigned long long)MSIX_LATE_CYCLES);
+    return why;
+  }
+
  private:
   // A message of a blocked vector stands for a CQE, or else for a release
   // read out before the mask came back
@@ -425,12 +435,12 @@ class MsixRef {
     }
   }
 
-  void update(unsigned v, uint64_t s) {
+  void update(unsigned v, uint64_t s, bool side_band = false) {
     Vector& x = vec[v];
     bool on = deliverable(v);
     if (x.blocked == !on) return;
     x.blocked = !on;
-    if (on_block) on_block(v, x.blocked, s);
+    if (on_block) on_block(v, x.blocked, s, side_band);
     if (x.blocked) {
       x.blocked_at = s;
       x.at_block = table[v];
@@ -491,13 +501,24 @@ struct CoalSetting {
 // timer ends or a setting changes, and both are allowed there. A state is
 // dropped when a message does not fit it or its message is overdue, and a
 // vector with no state left is an error.
+//
+// Masks are followed the same way (BAR0 registers, Masking under traffic
+// and Release after an unmask). Counts and timers run on under a mask, and
+// a fire then reads a masked entry, so it only sets the pending bit. At the
+// mask, the oldest messages already fired may be in the host write queue
+// and go out late, and the rest set the pending bit. The unmask owes one
+// release if the bit is set, and nothing otherwise. A fire that meets the
+// unmask may go out on its own or be merged into the release.
 class CoalRef {
  public:
-  enum Kind : uint8_t { AT_ONCE, TIMER };
-  // A message owed by a fire, kept until its AW handshake
+  enum Kind : uint8_t { AT_ONCE, TIMER, RELEASE };
+  // A message owed by a fire or by a release, kept until its AW handshake.
+  // For RELEASE, first_lo is the earliest AW and first_hi is cycle U. A late
+  // one was fired before the mask and goes out among its late messages.
   struct Owed {
     Kind kind;
     uint64_t first_lo, first_hi;  // first CQE covered (the firing CQE for AT_ONCE)
+    bool late = false;
     auto operator<=>(const Owed&) const = default;
   };
   struct State {
@@ -505,14 +526,20 @@ class CoalRef {
     uint64_t first_lo = 0, first_hi = 0;
     std::vector<Owed> owed;
     unsigned optional = 0;  // messages that a reset lets through but does not owe
+    bool pending = false;   // PBA bit of a masked vector
     bool operator==(const State&) const = default;
     bool quiet() const { return !count && owed.empty(); }
   };
   struct Vec {
     std::vector<State> states{State{}};
-    // Not judged while masked, and after the mask until nothing can be owed
+    // Not judged from a reset that meets a mask, a pending bit or a release
+    // until a whole timer after nothing can be owed
     bool loose = false;
     uint64_t unblocked_at = UINT64_MAX, last_cqe = 0;
+    bool blocked = false;
+    uint64_t mask_at = 0;             // cycle S of the last mask
+    uint64_t unmask_at = UINT64_MAX;  // cycle U of the last unmask
+    unsigned handshakes = 0;          // AW handshakes of any kind from S on
   };
   struct Window {
     uint64_t lo, base, from;
@@ -524,22 +551,34 @@ class CoalRef {
   bool resetting = false;
   // Busy cycles of the host write port in [from, to)
   std::function<uint64_t(uint64_t from, uint64_t to)> port_wait;
+  // Whether AWREADY was high in every cycle from one to the other
+  std::function<bool(uint64_t from, uint64_t to)> ready_through;
   static constexpr size_t MOST_STATES = 4096;
 
   // Figures
   uint64_t cqes = 0, messages = 0, loose_messages = 0, optional_messages = 0, timer_messages = 0;
   uint64_t stamp_grants = 0, most_states = 1;
-  // Margins to the window edges, at once [0] and timer [1]
-  int64_t least_early[2] = {INT64_MAX, INT64_MAX}, least_late[2] = {INT64_MAX, INT64_MAX};
+  uint64_t masks = 0, unmasks = 0, late_messages = 0, release_messages = 0, pba_reads = 0;
+  // Margins to the window edges, indexed by Kind
+  int64_t least_early[3] = {INT64_MAX, INT64_MAX, INT64_MAX}, least_late[3] = {INT64_MAX, INT64_MAX, INT64_MAX};
 
   void pin_reset(uint64_t now) {
     hist.assign(1, CoalSetting{});
     hist[0].at = now;
-    clear();
+    clear(now, true);
   }
-  // Counts, timers and queued messages go with a controller clear
-  void clear() {
-    for (auto& x : vec) x = Vec{};
+  // Counts, timers and queued messages go with a controller clear. After a
+  // controller reset, a vector that may keep a pending bit or a release is
+  // left loose, and rst_ni or FLR clears every bit.
+  void clear(uint64_t now, bool hard) {
+    for (auto& x : vec) {
+      bool carry = !hard && (x.loose || carries(x));
+      x = Vec{};
+      if (carry) {
+        x.loose = true;
+        x.unblocked_at = now;
+      }
+    }
     resetting = false;
   }
   void setting(uint32_t addr, uint32_t data, uint64_t at) {
@@ -555,26 +594,72 @@ class CoalRef {
     }
     hist.push_back(c);
   }
-  void blocked(unsigned v, bool b, uint64_t at) {
+
+  // Vector masked (b set) or able to signal again from cycle at, which is S
+  // or U of the event. A vector met by a reset goes loose instead.
+  void blocked(unsigned v, bool b, uint64_t at, bool side_band = false) {
     Vec& x = vec[v];
-    if (b) {
-      x.loose = true;
-      x.unblocked_at = UINT64_MAX;
-      x.states.assign(1, State{});
-    } else {
-      x.unblocked_at = at;
+    if (resetting || x.loose) {
+      if (b) {
+        x.loose = true;
+        x.unblocked_at = UINT64_MAX;
+        x.states.assign(1, State{});
+        x.mask_at = at;
+        x.handshakes = 0;
+      } else if (!resetting) {
+        x.unblocked_at = at;
+      }
+      x.blocked = b;
+      return;
     }
+    if (b)
+      mask(v, at);
+    else
+      unmask(v, at, side_band);
+  }
+  // A vector that is masked when the checks start, with its pending bit
+  // known to be clear or else unknown
+  void start_masked(unsigned v, uint64_t at, bool maybe_pending) {
+    blocked(v, true, at);
+    Vec& x = vec[v];
+    if (x.loose || !maybe_pending) return;
+    State t = x.states.front();
+    t.pending = true;
+    x.states.push_back(t);
+  }
+  // B response of a Vector Control write taken in cycle accepted. If that
+  // write unmasked vector v, its release comes no earlier than the next cycle.
+  void unmask_answered(unsigned v, uint64_t accepted, uint64_t b) {
+    Vec& x = vec[v];
+    if (x.loose || x.blocked || x.unmask_at != accepted) return;
+    for (State& s : x.states)
+      for (Owed& o : s.owed)
+        if (o.kind == RELEASE && o.first_hi == x.unmask_at) o.first_lo = std::max(o.first_lo, b + 1);
+  }
+
+  // Every host write, in AW order
+  void aw(uint64_t cycle) {
+    for (auto& x : vec)
+      if (cycle >= x.mask_at) x.handshakes++;
   }
 
   // No CQE or message is built once a reset has begun. A message already
   // fired may still be handed over, so it becomes optional, and so does one
   // of a timer that may have run out before the reset.
   void reset_begin(uint64_t r) {
-    for (unsigned v = 0; v < NUM_QUEUES; v++)
-      for (State& s : vec[v].states) {
+    for (unsigned v = 0; v < NUM_QUEUES; v++) {
+      Vec& x = vec[v];
+      if (!x.loose && (x.blocked || carries(x))) {
+        x.loose = true;
+        x.unblocked_at = UINT64_MAX;
+        x.states.assign(1, State{});
+        continue;
+      }
+      for (State& s : x.states) {
         unsigned maybe = s.owed.size() + (s.count && timer_end(s.first_lo, true).at <= r + COAL_SKEW);
         s = State{0, 0, 0, {}, s.optional + maybe};
       }
+    }
     resetting = true;
   }
 
@@ -593,7 +678,7 @@ class CoalRef {
         continue;
       }
       if (!s.count) {
-        for (size_t i : cfgs) next.push_back(fresh(s, hist[i], v, lo, aw));
+        for (size_t i : cfgs) fresh(s, hist[i], v, lo, aw, next);
         continue;
       }
       Window w = window({TIMER, s.first_lo, s.first_hi});
@@ -603,17 +688,20 @@ class CoalRef {
           State t = s;
           t.count++;
           if (hist[i].at_once(v, t.count)) {
-            t.owed.push_back({AT_ONCE, lo, aw});
             t.count = 0;
+            fire(t, {AT_ONCE, lo, aw}, v, lo, next);
+          } else {
+            next.push_back(t);
           }
-          next.push_back(t);
         }
       // The timer ran out first, and the CQE opens the next aggregate
       if (aw + COAL_SKEW >= w.lo) {
         State t = s;
-        t.owed.push_back({TIMER, s.first_lo, s.first_hi});
         t.count = 0;
-        for (size_t i : cfgs) next.push_back(fresh(t, hist[i], v, lo, aw));
+        std::vector<State> fired;
+        fire(t, {TIMER, s.first_lo, s.first_hi}, v, w.lo, fired);
+        for (const State& f : fired)
+          for (size_t i : cfgs) fresh(f, hist[i], v, lo, aw, next);
       }
     }
     if (next.empty()) {
@@ -632,8 +720,12 @@ class CoalRef {
       loose_messages++;
       return "";
     }
+    if (x.blocked) {
+      std::string wrong = expire(v, m);
+      if (!wrong.empty()) return wrong;
+    }
     std::vector<State> next;
-    bool optional = false, timer = false;
+    bool optional = false, timer = false, late = false, release = false;
     for (const State& s : x.states) {
       if (s.optional) {
         State t = s;
@@ -641,17 +733,26 @@ class CoalRef {
         next.push_back(t);
         optional = true;
       }
-      if (!s.owed.empty()) {
-        Window w = window(s.owed.front());
-        if (fits(w, m)) {
+      // Messages go out in the order they fired, except that a fire after
+      // the unmask may pass the release
+      size_t ahead = 0;
+      for (size_t i = 0; i < s.owed.size(); i++) {
+        const Owed& o = s.owed[i];
+        Window w = window(o);
+        if (fits(w, m, o.kind)) {
           State t = s;
-          t.owed.erase(t.owed.begin());
+          late |= o.late;
+          release |= o.kind == RELEASE;
+          t.owed.erase(t.owed.begin() + i);
           next.push_back(t);
           timer |= w.timer;
         }
-      } else if (s.count) {
+        if (o.kind != RELEASE || o.late) break;
+        ahead++;
+      }
+      if (ahead == s.owed.size() && s.count && !x.blocked) {
         Window w = window({TIMER, s.first_lo, s.first_hi});
-        if (fits(w, m)) {
+        if (fits(w, m, TIMER)) {
           State t = s;
           t.count = 0;
           next.push_back(t);
@@ -662,6 +763,8 @@ class CoalRef {
     if (next.empty()) return why_message(v, m);
     optional_messages += optional;
     timer_messages += timer;
+    late_messages += late;
+    release_messages += release;
     return settle(v, next, "message", m);
   }
 
@@ -676,13 +779,18 @@ class CoalRef {
         Window quiet{from, timer_end(from, false).at + COAL_CLOSE_LATE, from, true};
         if (x.unblocked_at != UINT64_MAX && now > deadline(quiet, now)) {
           x.loose = false;
+          x.blocked = false;
           x.states.assign(1, State{});
         }
         continue;
       }
+      if (x.blocked) {
+        std::string wrong = expire(v, now);
+        if (out.empty()) out = wrong;
+      }
       std::vector<State> next;
       for (const State& s : x.states)
-        if (!overdue(s, now)) next.push_back(s);
+        if (!overdue(v, s, now) && !late_gone(v, s, now)) next.push_back(s);
       if (next.size() == x.states.size()) continue;
       if (next.empty()) {
         if (out.empty()) out = why_overdue(v, x.states.front(), now);
@@ -691,6 +799,33 @@ class CoalRef {
       x.states = next;
     }
     return out;
+  }
+
+  // PBA bit v as a read returned it in cycle at. Bits that a message still
+  // under way may set or clear are taken either way, and the states that
+  // the bit rules out are dropped. Returns what is wrong, or an empty string.
+  std::string pba(unsigned v, bool bit, uint64_t at) {
+    Vec& x = vec[v];
+    if (x.loose) return "";
+    pba_reads++;
+    if (x.blocked) {
+      std::string wrong = expire(v, at);
+      if (!wrong.empty()) return wrong;
+    }
+    std::vector<State> next;
+    for (const State& s : x.states)
+      if (pba_may(x, s, bit)) next.push_back(s);
+    if (next.empty()) {
+      const State& s = x.states.front();
+      char why[200];
+      std::snprintf(why, sizeof why, "PBA bit %u reads %u @%llu, expected %u (%s, %zu messages owed)", v, bit,
+                    (unsigned long long)at, !bit, x.blocked ? "masked" : "unmasked", s.owed.size());
+      State t = s;
+      t.pending = bit;
+      x.states.assign(1, t);
+      return why;
+    }
+    return settle(v, next, "PBA read", at);
   }
 
   bool idle() const {
@@ -734,6 +869,7 @@ class CoalRef {
 
   Window window(const Owed& o) const {
     if (o.kind == AT_ONCE) return {o.first_hi + 1, o.first_hi + COAL_LATE, o.first_lo, false};
+    if (o.kind == RELEASE) return {o.first_lo, o.first_hi + COAL_LATE, o.first_hi, false};
     End a = timer_end(o.first_lo, true), b = timer_end(o.first_hi, false);
     uint64_t lo = std::max(a.at, o.first_lo + 1);
     return {lo, b.at + (b.by_write ? COAL_CLOSE_LATE : COAL_LATE), lo > COAL_SKEW ? lo - COAL_SKEW : 0, true};
@@ -748,6 +884,15 @@ class CoalRef {
   }
 
  private:
+  static bool carries(const Vec& x) {
+    for (const State& s : x.states) {
+      if (s.pending) return true;
+      for (const Owed& o : s.owed)
+        if (o.late || o.kind == RELEASE) return true;
+    }
+    return false;
+  }
+
   size_t setting_at(uint64_t c) const {
     size_t i = hist.size() - 1;
     while (i > 0 && hist[i].at > c) i--;
@@ -759,44 +904,154 @@ class CoalRef {
     return out;
   }
 
-  static State fresh(State t, const CoalSetting& c, unsigned v, uint64_t lo, uint64_t aw) {
+  void fresh(State t, const CoalSetting& c, unsigned v, uint64_t lo, uint64_t aw, std::vector<State>& next) {
     if (c.at_once(v, 1)) {
-      t.owed.push_back({AT_ONCE, lo, aw});
-    } else {
-      t.count = 1;
-      t.first_lo = lo;
-      t.first_hi = aw;
+      fire(t, {AT_ONCE, lo, aw}, v, lo, next);
+      return;
     }
-    return t;
+    t.count = 1;
+    t.first_lo = lo;
+    t.first_hi = aw;
+    next.push_back(t);
   }
 
-  bool fits(const Window& w, uint64_t m) {
+  // A fire no earlier than cycle fire_lo. Under a mask it sets the pending
+  // bit, unless it came before cycle S and the message is one of the late
+  // ones. Near an unmask it may be held and merged into the release.
+  void fire(State t, Owed o, unsigned v, uint64_t fire_lo, std::vector<State>& next) {
+    const Vec& x = vec[v];
+    if (x.blocked) {
+      if (fire_lo < x.mask_at + COAL_SKEW) {
+        State a = t;
+        o.late = true;
+        a.owed.push_back(o);
+        next.push_back(a);
+      }
+      t.pending = true;
+      next.push_back(t);
+      return;
+    }
+    bool merge = x.unmask_at != UINT64_MAX && fire_lo < x.unmask_at + COAL_SKEW &&
+                 std::any_of(t.owed.begin(), t.owed.end(), [](const Owed& q) { return q.kind == RELEASE; });
+    if (merge) next.push_back(t);
+    t.owed.push_back(o);
+    next.push_back(t);
+  }
+
+  // Mask in cycle S. Of the messages already fired, the oldest ones, at
+  // most the late limit, may be in the host write queue, and the others are
+  // held back and set the pending bit.
+  void mask(unsigned v, uint64_t s) {
+    Vec& x = vec[v];
+    masks++;
+    x.blocked = true;
+    x.mask_at = s;
+    x.handshakes = 0;
+    std::vector<State> next;
+    for (const State& st : x.states) {
+      size_t n = st.owed.size();
+      for (size_t k = 0; k <= std::min<size_t>(n, MSIX_LATE_MESSAGES); k++) {
+        State t = st;
+        t.owed.resize(k);
+        for (Owed& o : t.owed) o.late = true;
+        t.pending = st.pending || k < n;
+        next.push_back(t);
+      }
+    }
+    settle(v, next, "mask", s);
+  }
+
+  // Unmask in cycle U. A timer that ran out under the mask, or as it was
+  // lifted, has set the pending bit, and the bit owes one release.
+  void unmask(unsigned v, uint64_t u, bool side_band) {
+    Vec& x = vec[v];
+    unmasks++;
+    expire(v, u + COAL_SKEW);
+    x.blocked = false;
+    x.unmask_at = u;
+    for (State& s : x.states) {
+      if (!s.pending) continue;
+      s.pending = false;
+      s.owed.push_back({RELEASE, u + (side_band ? 3 : 1), u});
+    }
+    std::vector<State> next = x.states;
+    settle(v, next, "unmask", u);
+  }
+
+  // Open timers of a masked vector that may have run out by cycle now fire
+  // into the pending bit, and those overdue must have
+  std::string expire(unsigned v, uint64_t now) {
+    Vec& x = vec[v];
+    std::vector<State> next;
+    bool changed = false;
+    for (const State& s : x.states) {
+      if (!s.count) {
+        next.push_back(s);
+        continue;
+      }
+      Window w = window({TIMER, s.first_lo, s.first_hi});
+      if (now + COAL_SKEW >= w.lo) {
+        State t = s;
+        t.count = 0;
+        fire(t, {TIMER, s.first_lo, s.first_hi}, v, w.lo, next);
+        changed = true;
+      }
+      if (now <= deadline(w, now))
+        next.push_back(s);
+      else
+        changed = true;
+    }
+    if (!changed) return "";
+    return settle(v, next, "timer under the mask", now);
+  }
+
+  bool fits(const Window& w, uint64_t m, Kind kind) {
     uint64_t d = deadline(w, m);
     if (m < w.lo || m > d) return false;
-    least_early[w.timer] = std::min(least_early[w.timer], (int64_t)(m - w.lo));
-    least_late[w.timer] = std::min(least_late[w.timer], (int64_t)(d - m));
+    least_early[kind] = std::min(least_early[kind], (int64_t)(m - w.lo));
+    least_late[kind] = std::min(least_late[kind], (int64_t)(d - m));
     uint64_t wait = m > w.from && port_wait ? port_wait(w.from, m) : 0;
     if (m > w.base + wait) stamp_grants++;
     return true;
   }
 
-  bool overdue(const State& s, uint64_t now) {
+  bool overdue(unsigned v, const State& s, uint64_t now) {
     for (const Owed& o : s.owed)
       if (now > deadline(window(o), now)) return true;
-    return s.count && now > deadline(window({TIMER, s.first_lo, s.first_hi}), now);
+    return s.count && !vec[v].blocked && now > deadline(window({TIMER, s.first_lo, s.first_hi}), now);
+  }
+
+  // A late message goes out among the first four AW handshakes from cycle
+  // S, and by S + 3 when AWREADY is high from S on
+  bool late_gone(unsigned v, const State& s, uint64_t now) const {
+    const Vec& x = vec[v];
+    bool late = std::any_of(s.owed.begin(), s.owed.end(), [](const Owed& o) { return o.late; });
+    if (!late) return false;
+    if (x.handshakes >= MSIX_LATE_HANDSHAKES) return true;
+    return now > x.mask_at + MSIX_LATE_CYCLES && ready_through &&
+           ready_through(x.mask_at, x.mask_at + MSIX_LATE_CYCLES);
+  }
+
+  // Whether state s allows PBA bit `bit`. A late message may still be
+  // held back and set the bit, and a release clears it before its AW.
+  static bool pba_may(const Vec& x, const State& s, bool bit) {
+    bool late = std::any_of(s.owed.begin(), s.owed.end(), [](const Owed& o) { return o.late; });
+    bool release = std::any_of(s.owed.begin(), s.owed.end(), [](const Owed& o) { return o.kind == RELEASE; });
+    if (x.blocked) return late ? bit || !s.pending : bit == s.pending;
+    return release || !bit;
   }
 
   std::string settle(unsigned v, std::vector<State>& next, const char* what, uint64_t at) {
     std::sort(next.begin(), next.end(), [](const State& a, const State& b) {
-      return std::tie(a.count, a.first_lo, a.first_hi, a.optional, a.owed) <
-             std::tie(b.count, b.first_lo, b.first_hi, b.optional, b.owed);
+      return std::tie(a.count, a.first_lo, a.first_hi, a.optional, a.pending, a.owed) <
+             std::tie(b.count, b.first_lo, b.first_hi, b.optional, b.pending, b.owed);
     });
     next.erase(std::unique(next.begin(), next.end()), next.end());
     most_states = std::max<uint64_t>(most_states, next.size());
     if (next.size() > MOST_STATES) {
       vec[v].states.assign(1, State{});
       vec[v].loose = true;
-      vec[v].unblocked_at = at;
+      vec[v].unblocked_at = vec[v].blocked ? UINT64_MAX : at;
       char why[200];
       std::snprintf(why, sizeof why, "vector %u has more than %zu states after the %s @%llu", v, MOST_STATES, what,
                     (unsigned long long)at);
@@ -806,32 +1061,51 @@ class CoalRef {
     return "";
   }
 
+  static const char* kind_name(const Owed& o) {
+    return o.kind == RELEASE ? "release" : o.kind == TIMER ? "timer" : "at once";
+  }
+
   std::string why_message(unsigned v, uint64_t m) {
-    const State& s = vec[v].states.front();
+    const Vec& x = vec[v];
+    const State& s = x.states.front();
     char why[300];
-    if (s.owed.empty() && !s.count) {
+    bool pending = s.pending;
+    if (s.owed.empty() && !s.count && x.blocked) {
+      std::snprintf(why, sizeof why, "vector %u message @%llu with no CQE that owes one, masked from @%llu", v,
+                    (unsigned long long)m, (unsigned long long)x.mask_at);
+    } else if (s.owed.empty() && !s.count) {
       std::snprintf(why, sizeof why, "vector %u message @%llu with no CQE that owes one", v, (unsigned long long)m);
+    } else if (s.owed.empty() && x.blocked) {
+      std::snprintf(why, sizeof why, "vector %u message @%llu under its mask from @%llu for a timer opened @%llu", v,
+                    (unsigned long long)m, (unsigned long long)x.mask_at, (unsigned long long)s.first_hi);
     } else {
-      Window w = window(s.owed.empty() ? Owed{TIMER, s.first_lo, s.first_hi} : s.owed.front());
-      uint64_t first = s.owed.empty() ? s.first_hi : s.owed.front().first_hi;
+      Owed o = s.owed.empty() ? Owed{TIMER, s.first_lo, s.first_hi} : s.owed.front();
+      Window w = window(o);
       uint64_t wait = m > w.from && port_wait ? port_wait(w.from, m) : 0;
       std::snprintf(why, sizeof why,
                     "vector %u message @%llu for CQEs from @%llu (%s), expected from @%llu to @%llu (port wait %llu)",
-                    v, (unsigned long long)m, (unsigned long long)first, w.timer ? "timer" : "at once",
-                    (unsigned long long)w.lo, (unsigned long long)deadline(w, m), (unsigned long long)wait);
+                    v, (unsigned long long)m, (unsigned long long)o.first_hi, kind_name(o), (unsigned long long)w.lo,
+                    (unsigned long long)deadline(w, m), (unsigned long long)wait);
     }
     vec[v].states.assign(1, State{});
+    vec[v].states.front().pending = pending;
     return why;
   }
 
   std::string why_overdue(unsigned v, const State& s, uint64_t now) {
-    Window w = window(s.owed.empty() ? Owed{TIMER, s.first_lo, s.first_hi} : s.owed.front());
-    uint64_t first = s.owed.empty() ? s.first_hi : s.owed.front().first_hi;
+    Owed o = s.owed.empty() ? Owed{TIMER, s.first_lo, s.first_hi} : s.owed.front();
+    Window w = window(o);
     char why[300];
-    std::snprintf(why, sizeof why,
-                  "vector %u has no message by @%llu for CQEs from @%llu (%s, %u aggregated), due by @%llu", v,
-                  (unsigned long long)now, (unsigned long long)first, w.timer ? "timer" : "at once", s.count,
-                  (unsigned long long)deadline(w, now));
+    if (late_gone(v, s, now))
+      std::snprintf(why, sizeof why,
+                    "vector %u has no late message by @%llu, %u AW handshakes from its mask @%llu, and the model "
+                    "allows no pending bit instead",
+                    v, (unsigned long long)now, vec[v].handshakes, (unsigned long long)vec[v].mask_at);
+    else
+      std::snprintf(why, sizeof why,
+                    "vector %u has no message by @%llu for CQEs from @%llu (%s, %u aggregated), due by @%llu", v,
+                    (unsigned long long)now, (unsigned long long)o.first_hi, kind_name(o), s.count,
+                    (unsigned long long)deadline(w, now));
     return why;
   }
 };

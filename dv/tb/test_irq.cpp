@@ -469,3 +469,155 @@ TB_TEST(coal_exact_random) {
 }
 
 }  // namespace tb
+
+namespace tb {
+
+// PBA words of the vectors in use, each bit judged by the coalescing model
+static Task<> judge_pba(Env& env, const std::vector<unsigned>& vectors, const char* what) {
+  for (unsigned word = 0; word < 5; word++) {
+    if (std::none_of(vectors.begin(), vectors.end(), [word](unsigned v) { return v / 32 == word; })) continue;
+    auto op = env.bar.push(false, 0x3000 + 4 * word, 0);
+    co_await until([op = op.get()] { return op->done; });
+    for (unsigned v : vectors) {
+      if (v / 32 != word) continue;
+      std::string wrong = env.ref.coal.pba(v, (op->rdata >> (v % 32)) & 1, op->finished);
+      TB_CHECK(wrong.empty(), "%s: %s", what, wrong.c_str());
+    }
+  }
+}
+
+struct MaskRun {
+  bool stop = false;
+  unsigned running = 0, masks = 0, pin_drops = 0, holds = 0;
+};
+
+// Masks a random vector, or drops the side band, for a random time that
+// may hold threshold fires and timer ends, at random points of the traffic
+static Task<> mask_at_random(Env& env, std::shared_ptr<MaskRun> run, std::vector<unsigned> vectors,
+                             uint64_t span) {
+  run->running++;
+  while (!run->stop) {
+    co_await cycles(urand(20, 2 * span + 400));
+    if (run->stop) break;
+    double pick = std::uniform_real_distribution<double>(0, 1)(rng());
+    uint64_t hold = urand(5, 3 * span + 600);
+    bool stall = chance(0.25);
+    if (pick < 0.75) {
+      unsigned v = vectors[urand(0, vectors.size() - 1)];
+      run->masks++;
+      // Messages wait behind a held AWREADY when the mask lands
+      if (stall) env.host.hold_aw = true;
+      co_await env.bar.write(0x200c + 16 * v, 1);
+      if (stall) {
+        co_await cycles(urand(0, 40));
+        env.host.hold_aw = false;
+        run->holds++;
+      }
+      co_await cycles(hold);
+      co_await env.bar.write(0x200c + 16 * v, 0);
+    } else {
+      run->pin_drops++;
+      env.msix_pins_at = env.now;
+      if (pick < 0.9)
+        env.top->msix_fmask_i = 1;
+      else
+        env.top->msix_en_i = 0;
+      co_await cycles(hold);
+      env.top->msix_fmask_i = 0;
+      env.top->msix_en_i = 1;
+    }
+  }
+  run->running--;
+}
+
+// Vector masks, the function mask and MSI-X Enable dropped at random times
+// under coalescing, on six CQs that share three vectors. The coalescing
+// model judges every CQE, message and PBA read, masked or not. Where the
+// specification leaves the outcome open, every allowed one is taken: a
+// message fired before the mask goes out late or sets the pending bit, a
+// fire that meets the unmask goes out on its own or merges into the release,
+// and a PBA read while a late message may still be held reads either value.
+// A timer open at the unmask is not closed by the release and must still
+// send its own message.
+TB_TEST(coal_mask_random) {
+  env.host.lat_min = urand(20, 200);
+  env.host.lat_max = env.host.lat_min + urand(0, 400);
+  env.host.bp = chance(0.5) ? 0.0 : 0.2;
+  co_await env.fw_init();
+  if (!co_await env.enable()) co_return;
+
+  // Six pairs, two on each vector
+  const unsigned pool[] = {1, 2, 31, 32, 77, 128};
+  std::vector<unsigned> vectors;
+  while (vectors.size() < 3) {
+    unsigned v = pool[urand(0, std::size(pool) - 1)];
+    if (std::find(vectors.begin(), vectors.end(), v) == vectors.end()) vectors.push_back(v);
+  }
+  for (unsigned v : vectors) co_await env.setup_msix(v);
+  const unsigned queues = 6;
+  for (unsigned q = 1; q <= queues; q++) {
+    unsigned v = vectors[(q - 1) % vectors.size()];
+    if (!co_await env.create_cq(q, 64, v)) co_return;
+    if (!co_await env.create_sq(q, 64, q)) co_return;
+    note("CQ %u on vector %u", q, v);
+  }
+  co_await cycles(300);
+  env.coalescing = true;
+  env.strict_msix = false;
+  env.msix_mask_race = true;
+  env.coal_start();
+  auto run = std::make_shared<MaskRun>();
+  unsigned held_rounds = 0;
+
+  for (unsigned phase = 0; phase < 3 && !log().failed; phase++) {
+    unsigned thr = Soak::pick({0, 1, 3, 7}), time = Soak::pick({1, 2, 3});
+    unsigned tick = urand(30, 200);
+    uint32_t cd[5]{};
+    for (unsigned v : vectors)
+      if (chance(0.2)) cd[v / 32] |= 1u << (v % 32);
+    for (unsigned k = 0; k < 5; k++) co_await env.apb.write(F_VEC_CD + 4 * k, cd[k]);
+    co_await env.apb.write(F_COAL_TICK, tick);
+    co_await env.apb.write(F_COAL, thr | time << 8);
+    note("phase %u: THR %u TIME %u COAL_TICK %u, VEC_CD %08x %08x %08x %08x %08x", phase, thr, time, tick, cd[0],
+         cd[1], cd[2], cd[3], cd[4]);
+    uint64_t span = (uint64_t)time * tick;
+
+    // Traffic with two maskers running over it
+    Traffic cfg;
+    cfg.queues.clear();
+    for (unsigned q = 1; q <= queues; q++) cfg.queues.push_back(q);
+    cfg.depth = 8;
+    cfg.count = 120;
+    cfg.max_blocks = 8;
+    cfg.other_share = 0.2;
+    auto traffic = start_traffic(env, cfg);
+    run->stop = false;
+    for (int i = 0; i < 2; i++) sched().spawn(mask_at_random(env, run, vectors, span));
+    co_await until([t = traffic.get()] { return t->done == t->issued && t->issued == t->count; });
+    run->stop = true;
+    co_await until([r = run.get()] { return !r->running; });
+
+    // Some vectors masked over a few CQEs and every timer end, then the
+    // bits read, released and read again
+    std::vector<unsigned> masked;
+    for (unsigned v : vectors)
+      if (chance(0.5)) masked.push_back(v);
+    for (unsigned v : masked) co_await env.bar.write(0x200c + 16 * v, 1);
+    std::vector<CmdP> cmds;
+    for (unsigned i = 0; i < 6; i++) cmds.push_back(env.submit(urand(1, queues), env.make_flush(1)));
+    for (auto& c : cmds) co_await env.wait_done(c);
+    co_await cycles(2 * span + 1000);
+    for (unsigned v : masked) held_rounds += env.ref.coal.vec[v].states.front().pending;
+    co_await judge_pba(env, vectors, "masked");
+    for (unsigned v : masked) co_await env.bar.write(0x200c + 16 * v, 0);
+    co_await cycles(span + 600);
+    co_await judge_pba(env, vectors, "after the unmask");
+  }
+  std::printf("FIGURE coal_mask_random: %u vector masks (%u behind a held AWREADY), %u side-band drops, %u vectors "
+              "pending at a PBA read\n",
+              run->masks, run->holds, run->pin_drops, held_rounds);
+  co_await env.drain();
+  env.msix_mask_race = false;
+}
+
+}  // namespace tb

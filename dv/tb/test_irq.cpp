@@ -488,8 +488,75 @@ static Task<> judge_pba(Env& env, const std::vector<unsigned>& vectors, const ch
 
 struct MaskRun {
   bool stop = false;
-  unsigned running = 0, masks = 0, pin_drops = 0, holds = 0;
+  unsigned running = 0, masks = 0, pin_drops = 0, holds = 0, releases_timed = 0;
 };
+
+// Whether the model holds the pending bit of vector v set in every state
+// (1), clear in every state (0), or cannot tell (-1)
+static int model_pending(Env& env, unsigned v) {
+  const CoalRef::Vec& x = env.ref.coal.vec[v];
+  auto set = [](const CoalRef::State& s) { return s.pending; };
+  if (x.loose) return -1;
+  if (std::all_of(x.states.begin(), x.states.end(), set)) return 1;
+  if (std::none_of(x.states.begin(), x.states.end(), set)) return 0;
+  return -1;
+}
+
+// Releases with nothing else waiting and AWREADY high. A Vector Control
+// write releases in cycle U + 1, and the side band in U + 3 with the other
+// pending vectors behind it, lowest vector first.
+static Task<> release_idle(Env& env, const std::vector<unsigned>& masked, bool side_band, MaskRun& run) {
+  double bp = env.host.bp;
+  env.host.bp = 0;
+  co_await cycles(50);
+  auto sent = std::make_shared<std::vector<std::pair<unsigned, uint64_t>>>();
+  env.on_msix = [sent](unsigned v, uint64_t aw) { sent->push_back({v, aw}); };
+
+  if (side_band) {
+    std::vector<unsigned> due;
+    bool known = true;
+    for (unsigned v = 0; v < NUM_QUEUES; v++) {
+      if (env.ref.msix.table[v].masked) continue;
+      int p = model_pending(env, v);
+      known &= p >= 0;
+      if (p > 0) due.push_back(v);
+    }
+    env.top->msix_fmask_i = 0;
+    uint64_t u = env.now + 1;
+    co_await cycles(300);
+    if (known) {
+      TB_CHECK(sent->size() == due.size(), "side-band unmask sent %zu messages for %zu pending vectors", sent->size(),
+               due.size());
+      for (size_t i = 0; i < std::min(sent->size(), due.size()); i++)
+        TB_CHECK((*sent)[i].first == due[i], "side-band release %zu is for vector %u, expected vector %u", i,
+                 (*sent)[i].first, due[i]);
+      if (!sent->empty()) {
+        TB_CHECK(sent->front().second == u + 3, "first side-band release in cycle U + %llu, expected U + 3",
+                 (unsigned long long)(sent->front().second - u));
+        run.releases_timed++;
+      }
+    }
+  } else {
+    for (unsigned v : masked) {
+      int p = model_pending(env, v);
+      size_t before = sent->size();
+      auto op = env.bar.post(0x200c + 16 * v, 0);
+      co_await until([op = op.get()] { return op->done; });
+      uint64_t u = op->b_valid;
+      co_await cycles(300);
+      if (p < 0) continue;
+      TB_CHECK(sent->size() - before == (size_t)p, "unmask of vector %u sent %zu messages with its pending bit %d", v,
+               sent->size() - before, p);
+      if (sent->size() > before) {
+        TB_CHECK((*sent)[before].second == u + 1, "release of vector %u in cycle U + %lld, expected U + 1", v,
+                 (long long)((*sent)[before].second - u));
+        run.releases_timed++;
+      }
+    }
+  }
+  env.on_msix = nullptr;
+  env.host.bp = bp;
+}
 
 // Masks a random vector, or drops the side band, for a random time that
 // may hold threshold fires and timer ends, at random points of the traffic
@@ -597,25 +664,28 @@ TB_TEST(coal_mask_random) {
     run->stop = true;
     co_await until([r = run.get()] { return !r->running; });
 
-    // Some vectors masked over a few CQEs and every timer end, then the
-    // bits read, released and read again
+    // Some vectors masked, or all of them by the function mask, over a few
+    // CQEs and every timer end, then the bits read, released and read again
+    bool side_band = chance(0.3);
     std::vector<unsigned> masked;
     for (unsigned v : vectors)
-      if (chance(0.5)) masked.push_back(v);
-    for (unsigned v : masked) co_await env.bar.write(0x200c + 16 * v, 1);
+      if (side_band || chance(0.5)) masked.push_back(v);
+    if (side_band) env.top->msix_fmask_i = 1;
+    if (!side_band)
+      for (unsigned v : masked) co_await env.bar.write(0x200c + 16 * v, 1);
     std::vector<CmdP> cmds;
     for (unsigned i = 0; i < 6; i++) cmds.push_back(env.submit(urand(1, queues), env.make_flush(1)));
     for (auto& c : cmds) co_await env.wait_done(c);
     co_await cycles(2 * span + 1000);
     for (unsigned v : masked) held_rounds += env.ref.coal.vec[v].states.front().pending;
     co_await judge_pba(env, vectors, "masked");
-    for (unsigned v : masked) co_await env.bar.write(0x200c + 16 * v, 0);
+    co_await release_idle(env, masked, side_band, *run);
     co_await cycles(span + 600);
     co_await judge_pba(env, vectors, "after the unmask");
   }
   std::printf("FIGURE coal_mask_random: %u vector masks (%u behind a held AWREADY), %u side-band drops, %u vectors "
-              "pending at a PBA read\n",
-              run->masks, run->holds, run->pin_drops, held_rounds);
+              "pending at a PBA read, %u releases timed\n",
+              run->masks, run->holds, run->pin_drops, held_rounds, run->releases_timed);
   co_await env.drain();
   env.msix_mask_race = false;
 }

@@ -603,9 +603,11 @@ static Task<> mask_at_random(Env& env, std::shared_ptr<MaskRun> run, std::vector
 // specification leaves the outcome open, every allowed one is taken: a
 // message fired before the mask goes out late or sets the pending bit, a
 // fire that meets the unmask goes out on its own or merges into the release,
-// and a PBA read while a late message may still be held reads either value.
-// A timer open at the unmask is not closed by the release and must still
-// send its own message.
+// a fire after the unmask may pass the release, and a PBA read while a late
+// message may still be held reads either value. A timer open at the unmask
+// is not closed by the release and must still send its own message. The
+// specification gives no latest cycle for a release, so the model holds it
+// to 130 cycles after U plus port wait.
 TB_TEST(coal_mask_random) {
   env.host.lat_min = urand(20, 200);
   env.host.lat_max = env.host.lat_min + urand(0, 400);

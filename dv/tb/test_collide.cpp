@@ -74,14 +74,6 @@ static void fast_peers(Env& env) {
   env.be.lat_min = env.be.lat_max = 2;
 }
 
-// AW cycle of every CQE, by command
-using CqeTimes = std::shared_ptr<std::map<const Cmd*, uint64_t>>;
-static CqeTimes record_cqe_times(Env& env) {
-  auto times = std::make_shared<std::map<const Cmd*, uint64_t>>();
-  env.on_cqe_seen = [times](unsigned, const Cmd& c, uint64_t aw) { (*times)[&c] = aw; };
-  return times;
-}
-
 // Vector 1 and a pair whose CQ of four entries the test reaps itself
 static Task<bool> small_cq_pair(Env& env) {
   co_await env.fw_init();
@@ -900,6 +892,156 @@ TB_TEST(collide_shared_cq_delete) {
            outstanding);
   env.be.on_desc = desc_prev;
   env.be.on_rsp = rsp_prev;
+  co_await env.drain();
+}
+
+// SQ 1 shares CQ 1 with SQs 2 and 3 and is deleted while the CQEs of its
+// last commands are still inside the block, and firmware polls OUTSTANDING.
+// Every CQE of SQ 1 must have its AW before the read that returned 0 or
+// among the first four AW handshakes from it. In even rounds the held
+// answers of SQ 1 and SQ 2 come back together while the host raises AWREADY
+// for one cycle in 20 to 80, so the last CQE of SQ 1 sits in the host write
+// queue for many cycles after the count falls. In odd rounds SQs 2 and 3
+// and pair 4 stream reads and writes to a host that stalls AW.
+TB_TEST(collide_delete_outstanding) {
+  co_await env.fw_init();
+  if (!co_await env.enable()) co_return;
+  co_await env.setup_msix(1);
+  co_await env.setup_msix(4);
+  if (!co_await env.create_cq(1, 64, 1)) co_return;
+  for (unsigned q = 1; q <= 3; q++)
+    if (!co_await env.create_sq(q, 64, 1)) co_return;
+  if (!co_await env.create_pair(4, 64)) co_return;
+  env.host.lat_min = 20;
+  env.host.lat_max = 200;
+  env.be.lat_min = 20;
+  env.be.lat_max = 200;
+
+  // Commands on namespace 3 are held at the back end until the test lets go
+  const unsigned HELD_NS = 3;
+  auto held = std::make_shared<bool>(false);
+  auto held_descs = std::make_shared<unsigned>(0);
+  env.be.hold_if = [held](const BeDesc& d) { return *held && d.ns == HELD_NS - 1; };
+  auto desc_prev = env.be.on_desc;
+  env.be.on_desc = [desc_prev, held_descs](const BeDesc& d) {
+    desc_prev(d);
+    if (d.ns == HELD_NS - 1) ++*held_descs;
+  };
+  auto times = record_cqe_times(env);
+
+  // AWREADY high in one cycle of each period while trickle is set
+  bool trickle = false;
+  unsigned period = 1;
+  env.each_cycle = [&env, &trickle, &period] { env.host.hold_aw = trickle && env.now % period; };
+
+  unsigned judged = 0, highest = 0, rounds_judged = 0;
+  uint64_t write_lba = 2048;
+  char what[96];
+  for (unsigned r = 0; r < 12 && !log().failed; r++) {
+    bool slow = r % 2 == 0;
+    bool delete_first = chance(0.5);
+    unsigned lead = urand(0, 40);
+    period = urand(20, 80);
+    std::snprintf(what, sizeof what, "round %u, %s, delete %s the answers by %u", r,
+                  slow ? "AWREADY one cycle in each period" : "streaming", delete_first ? "ahead of" : "behind",
+                  lead);
+    if (r && !co_await env.create_sq(1, 64, 1)) {
+      fail("%s: SQ 1 not created again", what);
+      break;
+    }
+
+    // Background load
+    std::shared_ptr<Traffic> tr;
+    if (!slow) {
+      Traffic t;
+      t.queues = {2, 3, 4};
+      t.depth = 24;
+      t.count = 100000;
+      t.max_blocks = 16;
+      t.write_share = 0.3;
+      t.random_offset = true;
+      tr = start_traffic(env, t);
+      env.host.aw_stall = {0.01, 300};
+      co_await cycles(3000);
+    }
+
+    // Commands of SQ 1, and in slow rounds of SQ 2, wait at the back end
+    *held = true;
+    unsigned descs = *held_descs;
+    std::vector<CmdP> last, others;
+    unsigned n = urand(1, 12);
+    for (unsigned i = 0; i < n; i++) {
+      unsigned kind = urand(0, 3);
+      if (kind == 0) {
+        last.push_back(env.submit(1, env.make_flush(HELD_NS)));
+      } else if (kind == 1) {
+        last.push_back(env.submit(1, env.make_rw(true, HELD_NS, write_lba, 7)));
+        write_lba = write_lba + 8 < 4096 ? write_lba + 8 : 2048;
+      } else {
+        PrpOpts o;
+        o.offset = 4 * urand(0, 1023);
+        last.push_back(env.submit(1, env.make_rw(false, HELD_NS, urand(0, 2040), urand(0, 7), o)));
+      }
+    }
+    if (slow)
+      for (unsigned i = urand(1, 6); i > 0; i--) others.push_back(env.submit(2, env.make_flush(HELD_NS)));
+    unsigned want = descs + last.size() + others.size();
+    uint64_t t0 = env.now;
+    co_await until([&env, count = held_descs.get(), want, t0] { return *count >= want || env.now - t0 > 20000; });
+    if (*held_descs < want) {
+      fail("%s: %u of %u held descriptors reached the back end", what, *held_descs - descs, want - descs);
+      break;
+    }
+
+    // Delete SQ 1 next to the answers of its commands
+    uint32_t cfg = co_await env.apb.read(f_sq(1, QF_CFG));
+    trickle = slow;
+    if (!delete_first) {
+      *held = false;
+      co_await cycles(lead);
+    }
+    auto del = env.apb.push(true, f_sq(1, QF_CFG), cfg & ~(1u << 16));
+    co_await until([del = del.get()] { return del->done; });
+    TB_CHECK(!del->err, "%s: delete of SQ 1 answered PSLVERR", what);
+    if (delete_first) {
+      co_await cycles(lead);
+      *held = false;
+    }
+
+    // Every fetched command completes, then the order is judged
+    uint64_t zero = co_await outstanding_zero(env, 1, 100000, what);
+    if (!zero) break;
+    t0 = env.now;
+    co_await until([&env, &last, t0] {
+      return std::all_of(last.begin(), last.end(), [](const CmdP& c) { return c->done; }) || env.now - t0 > 20000;
+    });
+    trickle = false;
+    for (auto& c : last) TB_CHECK(c->done, "%s: SQ 1 CID %u not completed after OUTSTANDING read 0", what, c->cid);
+    auto [count, rank] = judge_after_zero(env, times, last, zero, what);
+    judged += count;
+    highest = std::max(highest, rank);
+    rounds_judged += count > 0;
+    note("%s: %u of %zu CQEs of SQ 1 issued from the OUTSTANDING read that returned 0, the last as handshake %u",
+         what, count, last.size(), rank);
+    env.sq[1].exists = env.ref.sq[1].exists = false;
+    for (auto& c : others) co_await env.wait_done(c);
+    if (tr) {
+      tr->stop = true;
+      co_await until([tr = tr.get()] { return tr->inflight == 0; });
+      env.host.aw_stall = {};
+    }
+  }
+
+  env.each_cycle = nullptr;
+  env.host.hold_aw = false;
+
+  // A check that never judged a CQE has not run
+  TB_CHECK(judged > 0, "no CQE of a deleted SQ was issued after its OUTSTANDING read returned 0");
+  std::printf("FIGURE collide_delete_outstanding %u CQEs in %u rounds judged after the 0 read, highest handshake %u\n",
+              judged, rounds_judged, highest);
+  env.on_cqe_seen = nullptr;
+  env.be.hold_if = nullptr;
+  env.be.on_desc = desc_prev;
   co_await env.drain();
 }
 

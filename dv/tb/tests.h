@@ -98,6 +98,60 @@ inline Task<std::vector<uint32_t>> queue_words(Env& env, unsigned q) {
   co_return v;
 }
 
+// The host write queue holds at most four writes that have not had their AW
+// handshake, and takes a message only while fewer than two messages wait in
+// it (interface specification, BAR0 registers, Masking under traffic)
+constexpr unsigned HOST_WRITE_QUEUE = 4;
+constexpr unsigned HOST_WRITE_QUEUE_MESSAGES = 2;
+
+// AW cycle of every CQE, by command
+using CqeTimes = std::shared_ptr<std::map<const Cmd*, uint64_t>>;
+inline CqeTimes record_cqe_times(Env& env) {
+  auto times = std::make_shared<std::map<const Cmd*, uint64_t>>();
+  env.on_cqe_seen = [times](unsigned, const Cmd& c, uint64_t aw) { (*times)[&c] = aw; };
+  return times;
+}
+
+// Reads OUTSTANDING of SQ q back to back until a read returns 0 and gives
+// the cycle of that read's PREADY, or 0 once limit cycles have passed. The
+// count of an SQ whose fetches have all returned must never rise.
+inline Task<uint64_t> outstanding_zero(Env& env, unsigned q, uint64_t limit, const char* what) {
+  uint64_t t0 = env.now;
+  uint32_t last = ~0u;
+  for (;;) {
+    auto op = env.apb.push(false, f_sq(q, QF_OUTSTANDING), 0);
+    co_await until([op = op.get()] { return op->done; });
+    TB_CHECK(op->rdata <= last, "%s: SQ %u OUTSTANDING rose from %u to %u", what, q, last, op->rdata);
+    last = op->rdata;
+    if (!op->rdata) co_return op->finished;
+    if (env.now - t0 > limit) {
+      fail("%s: SQ %u OUTSTANDING still %u after %llu cycles", what, q, op->rdata, (unsigned long long)limit);
+      co_return 0;
+    }
+  }
+}
+
+// A CQE is counted out of OUTSTANDING once the host write queue has taken
+// it, and that queue issues its writes in order. So a CQE whose AW comes in
+// or after cycle r of the read that returned 0 must be among the first
+// HOST_WRITE_QUEUE AW handshakes from r. Returns how many CQEs were judged
+// that way, and the highest rank seen.
+inline std::pair<unsigned, unsigned> judge_after_zero(Env& env, const CqeTimes& times, const std::vector<CmdP>& cmds,
+                                                      uint64_t r, const char* what) {
+  unsigned judged = 0, highest = 0;
+  for (auto& c : cmds) {
+    auto it = times->find(c.get());
+    if (!c->done || it == times->end() || it->second < r) continue;
+    unsigned rank = env.aw_rank(r, it->second);
+    TB_CHECK(rank <= HOST_WRITE_QUEUE,
+             "%s: SQ %u CID %u CQE is AW handshake %u from the OUTSTANDING read that returned 0 @%llu, limit %u", what,
+             c->sqid, c->cid, rank, (unsigned long long)r, HOST_WRITE_QUEUE);
+    judged++;
+    highest = std::max(highest, rank);
+  }
+  return {judged, highest};
+}
+
 // Keeps block ranges of commands in flight apart
 class LbaPool {
  public:

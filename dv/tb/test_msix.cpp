@@ -355,4 +355,185 @@ TB_TEST(msix_rewrite_masked) {
   co_await env.drain();
 }
 
+// A message of vector 1 is masked while it waits to be handed to the host
+// write queue. AWREADY is held, and the Flush CQE of SQ 1 goes into the
+// queue behind a chosen fill: a CQE of a CQ without IEN, or releases of
+// pending bits on vectors 2 and 3. OUTSTANDING reading 0 shows that each CQE
+// was taken. The AW order after AWREADY returns shows what the queue held
+// ahead of the CQE at the mask. With two messages or three writes ahead it
+// could not take the message, which must then be held back in the PBA, and
+// the unmask sends one release with the data written under the mask. With
+// less ahead the queue may have taken it, and it then goes out late
+// instead. In pulse rounds the mask is cleared again before AWREADY
+// returns. The reference model judges every message and CQE.
+TB_TEST(msix_mask_withdraw) {
+  co_await env.fw_init();
+  if (!co_await env.enable()) co_return;
+  for (unsigned q = 1; q <= 4; q++) {
+    bool ien = q <= 3;
+    if (ien) co_await env.setup_msix(q);
+    if (!co_await env.create_cq(q, 16, ien ? q : 0, ien) || !co_await env.create_sq(q, 16, q)) {
+      fail("creating queue pair %u failed", q);
+      co_return;
+    }
+  }
+  fast_peers(env);
+  auto list = watch_messages(env);
+  auto times = record_cqe_times(env);
+
+  // Flushes of namespace 1 (SQ 1) and 2 (the fill) wait for the test
+  auto held = std::make_shared<std::array<bool, 2>>();
+  env.be.hold_if = [held](const BeDesc& d) { return d.ns < 2 && (*held)[d.ns]; };
+
+  struct Fill {
+    unsigned releases, cqes;
+  };
+  const Fill fills[] = {{0, 0}, {0, 1}, {1, 0}, {2, 0}};
+  const Cause causes[] = {VECTOR_MASK, FUNCTION_MASK, MSIX_DISABLE};
+  unsigned rounds = 0, withdrawn = 0, went_late = 0, held_back = 0, judged = 0;
+  uint32_t data = 0x6100;
+  char what[128];
+
+  for (const Fill& fill : fills) {
+    bool two_messages = fill.releases >= HOST_WRITE_QUEUE_MESSAGES;
+    for (int c = 0; c < 4 && !log().failed; c++) {
+      // A pulse is judged only where the message cannot have been taken,
+      // because one taken before the mask carries the old data
+      bool pulse = c == 3;
+      if (pulse && !two_messages) continue;
+      Cause cause = pulse ? VECTOR_MASK : causes[c];
+      for (bool slow : {false, true}) {
+        if (log().failed) break;
+        rounds++;
+        unsigned wait = slow ? urand(40, 200) : urand(0, 8);
+        std::snprintf(what, sizeof what, "%u releases and %u CQEs ahead, %s%s, %u cycles after the CQE",
+                      fill.releases, fill.cqes, CAUSE_NAMES[cause], pulse ? " pulse" : "", wait);
+        uint64_t round_start = env.now;
+
+        // Pending bits for the releases
+        std::vector<unsigned> releasing;
+        for (unsigned v = 2; v < 2 + fill.releases; v++) releasing.push_back(v);
+        std::vector<CmdP> pending_cqes;
+        for (unsigned v : releasing) {
+          co_await env.bar.write(0x200c + 16 * v, 1);
+          pending_cqes.push_back(env.submit(v, env.make_flush(3)));
+        }
+        co_await all_done(env, pending_cqes);
+        co_await cycles(100);
+
+        // SQ 1 and the fill at the back end, answers held
+        (*held)[0] = (*held)[1] = true;
+        uint64_t descs = env.be.descs;
+        auto x = env.submit(1, env.make_flush(1));
+        std::vector<CmdP> fillers;
+        for (unsigned i = 0; i < fill.cqes; i++) fillers.push_back(env.submit(4, env.make_flush(2)));
+        uint64_t want = descs + 1 + fill.cqes;
+        co_await until([&env, want] { return env.be.descs >= want; });
+        co_await cycles(20);
+
+        // The write queue is filled in order behind AWREADY held low
+        env.host.hold_aw = true;
+        co_await cycles(4);
+        uint64_t held_from = env.now;
+        for (unsigned v : releasing) {
+          co_await env.bar.write(0x200c + 16 * v, 0);
+          co_await cycles(40);
+        }
+        (*held)[1] = false;
+        if (fill.cqes && !co_await outstanding_zero(env, 4, 2000, what)) co_return;
+        co_await cycles(40);
+        (*held)[0] = false;
+        uint64_t zero = co_await outstanding_zero(env, 1, 2000, what);
+        if (!zero) co_return;
+
+        // Mask while the message waits, or pulse the mask with new data
+        co_await cycles(wait);
+        std::vector<unsigned> masked = {1};
+        if (cause != VECTOR_MASK) masked = {1, 2, 3};
+        auto starts = co_await mask_on(env, cause, masked);
+        if (pulse) {
+          co_await env.bar.write(0x2008 + 16, ++data);
+          co_await env.bar.write(0x200c + 16, 0);
+        }
+        co_await cycles(urand(0, 24));
+        uint64_t let_go = env.now;
+        TB_CHECK(env.aw_rank(held_from, let_go) == 0, "%s: test bug, AW handshake while AWREADY was held", what);
+        env.host.hold_aw = false;
+        co_await env.wait_done(x);
+        co_await all_done(env, fillers);
+        co_await cycles(300);
+        std::vector<CmdP> judged_cmds = fillers;
+        judged_cmds.push_back(x);
+        judged += judge_after_zero(env, times, judged_cmds, zero, what).first;
+        if (!pulse) check_late(env, *list, starts, masked, cause != VECTOR_MASK, what);
+
+        // What the queue held ahead of the CQE, which it took before the mask
+        auto it = times->find(x.get());
+        if (it == times->end()) {
+          fail("%s: no CQE seen for SQ 1", what);
+          co_return;
+        }
+        unsigned writes_ahead = env.aw_rank(let_go, it->second) - 1;
+        unsigned messages_ahead = 0;
+        for (auto& m : *list) messages_ahead += m.aw >= let_go && m.aw < it->second;
+        bool no_room = writes_ahead + 1 >= HOST_WRITE_QUEUE || messages_ahead >= HOST_WRITE_QUEUE_MESSAGES;
+        TB_CHECK(!pulse || no_room, "%s: %u writes and %u messages ahead of the CQE, expected two releases", what,
+                 writes_ahead, messages_ahead);
+
+        // Sent or held, and held when the queue could not take it
+        unsigned sent = count_from(*list, round_start, 1);
+        auto pba = co_await read_pba(env);
+        check_pba(env, pba, what);
+        bool pending = (pba[0] >> 1) & 1;
+        if (pulse) {
+          TB_CHECK(sent == 1 && !pending, "%s: %u messages of vector 1 and PBA bit %u after the pulse", what, sent,
+                   pending);
+          for (auto& m : *list)
+            if (m.vector == 1 && m.aw >= round_start)
+              TB_CHECK(m.data == data, "%s: vector 1 message carries data %x, the pulse wrote %x", what, m.data, data);
+          withdrawn++;
+        } else {
+          TB_CHECK(sent + pending == 1, "%s: %u messages of vector 1 and PBA bit %u for one CQE", what, sent, pending);
+          if (no_room)
+            TB_CHECK(!sent && pending,
+                     "%s: %u writes and %u messages waited ahead of the CQE, yet %u messages went out and PBA bit %u",
+                     what, writes_ahead, messages_ahead, sent, pending);
+          (no_room ? withdrawn : pending ? held_back : went_late)++;
+
+          // New data under the mask, then one release carrying it
+          co_await env.bar.write(0x2008 + 16, ++data);
+          uint64_t unmask = env.now;
+          co_await mask_off(env, cause, masked);
+          co_await cycles(300);
+          unsigned released = count_from(*list, unmask, 1);
+          TB_CHECK(released == (pending ? 1u : 0u), "%s: unmask sent %u messages with PBA bit %u", what, released,
+                   pending);
+          for (auto& m : *list)
+            if (m.vector == 1 && m.aw >= unmask)
+              TB_CHECK(m.data == data, "%s: release of vector 1 carries data %x, the entry holds %x", what, m.data,
+                       data);
+        }
+        TB_CHECK(count_from(*list, round_start, 1) == 1, "%s: %u messages of vector 1 for one CQE", what,
+                 count_from(*list, round_start, 1));
+        for (unsigned v : releasing)
+          TB_CHECK(count_from(*list, round_start, v) == 1, "%s: vector %u sent %u messages for its pending bit", what,
+                   v, count_from(*list, round_start, v));
+        pba = co_await read_pba(env);
+        check_pba(env, pba, "after the round");
+        TB_CHECK(!(pba[0] & 0xe), "%s: PBA %08x after every vector can signal", what, pba[0]);
+      }
+    }
+  }
+
+  // Rounds in which the message had to be held back are what this test is for
+  TB_CHECK(withdrawn > 0, "no round had the message wait with the write queue full");
+  std::printf("FIGURE msix_mask_withdraw %u rounds: %u held with no room, %u went late and %u held with room; %u "
+              "CQEs judged after OUTSTANDING read 0\n",
+              rounds, withdrawn, went_late, held_back, judged);
+  env.be.hold_if = nullptr;
+  env.on_cqe_seen = nullptr;
+  unwatch(env);
+  co_await env.drain();
+}
+
 }  // namespace tb

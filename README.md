@@ -189,12 +189,12 @@ tn_cmd on this release's RTL and constraints.
 | --- | --- |
 | `make pnr` has not passed for tn_dma, tn_hif, tn_prp, tn_sqf and the cmd_mbox and cmd_core parts of tn_cmd on this release's RTL and constraints. | tn_prp failed hold at BC by 10.0 ps (its only miss), where detailed routing slowed the clock wire of its entry RAM tiles after the hold repair; its next run repairs with a 20 ps margin. The RTL of tn_hif (host W rule), tn_sqf (SQE buffer, refund) and tn_dma (dgo queue) changed in this release. tn_dma (50,767 cells) was stopped in detailed routing because it and the tn_cq route would not fit in memory together, and the others did not fit in the session. Synthesis and layout (Layout) gives each unit's figures. |
 | The gate-level top-level test (`make gl_test`) starts every flop without reset and every RAM macro at 0 (or 1), not unknown. | With those flops unknown, the synthesized cone of the DMA read planner's offset turns unknown at its first load although the RTL selects a known value. With the macros unknown, the load of the admin CQ reads an unwritten table entry, and the synthesized cone of the new phase bit, which the RTL sets to 1 whatever was read, turns unknown and reaches the CQE. The test passes from 0 and from 1 alike (Synthesis and layout, Gate-level top-level test). The reset from unknown state is checked by `gl_reset_check`. |
-| In tn_sqf, tn_irq_coal and tn_cmd_mbox, control state is still computed from storage without a reset, behind a select. | `gl_reset_check` finds every control output and every flop with reset known after reset on this release's netlist, but another synthesis may merge a select into the logic behind it. The tn_sqf case (`avail_q`) has the adder shape that failed in tn_dma_c2h, and its fix needs about 320 reset flops. Synthesis and layout (Control state from unwritten storage) lists each case. |
+| In tn_irq_coal and tn_cmd_mbox, control state is still computed from storage without a reset, behind a select. Some inputs of tn_sqf (the reserve reply of tn_qtab, the read beats of tn_hif, the tag releases of tn_cq) also come from storage without a reset in those units. | `gl_reset_check` finds every control output and every flop with reset known after reset on this release's netlist, but another synthesis may merge a select into the logic behind it. tn_sqf now resets every field of its own storage that reaches its control state (404 more reset flops). Synthesis and layout (Control state from unwritten storage) lists each case. |
 | A queued MSI-X message dropped because its vector was masked, followed by a CQE on the same vector after the unmask, can give one extra message for that vector. | The drop sets the PBA bit and the release after the unmask sends one message as well as the new CQE's. A message is never lost, and the host finds the CQ entries either way. |
 | The SQE window (MB_SEL) shows the stored SQE of any tag, also one left from before a reset. | Only firmware reads the window, and the command context RAM is not cleared by a reset. Transfers and completions for such a tag are refused. |
 | A firmware transfer request can wait more than 64,000 cycles behind I/O data moves on a slow host (`mbox_misuse_mix` seeds 50 and 52, outside the suite). | Firmware transfers share the data mover with I/O, and the specification gives no bound for them. |
 | `collide_msix_head` reaches the tn_irq cover point RequestWithdrawn through the timing of a read's data bursts against a CQE. | A change of tn_dma or buffer timing can move that window. `make coverage` then fails on the cover point instead of passing. |
-| The reference model judges MSI-X messages one by one with coalescing off in the masking tests and the reset sweeps, and with coalescing on in the coalescing tests and mix_random, except for a vector from its mask until a whole timer has passed after the unmask. | Messages held under a mask with coalescing on, and their release, are checked by the environment's scoreboard rules only. The specification gives no bound from a CQE to its message, so a message lost at a controller reset or FLR is judged only at settle points before and after the reset. |
+| With coalescing on, the reference model does not judge a vector that is masked, or has a pending bit or a release owed, when a controller reset or FLR begins, until a whole timer has passed after it can signal again following the clear. | Its messages are then checked by the environment's scoreboard rules only. The specification gives no bound from a CQE or an unmask to its message, so the model holds an immediate message and a release to 130 cycles plus the port wait, and a message lost at a controller reset or FLR is judged only at settle points before and after the reset. |
 | A stray host R or B beat that arrives while the instance is quiesced (Q_STOPPED) is taken but not reported. | tn_hif's clock is stopped while its ready outputs stay high, and host R and B valids are not wake sources. |
 | While the buffer write channel is held, a Read or Dataset Management command fetched behind a write still waits for the channel to move. Flush and Write Zeroes pass the stalled write on their own path (`dispatch_under_write_hold`). | PRP records of all data commands come from tn_prp in one order, so the chunk sequencer takes data commands in order, and the write chunks ahead wait for tn_dma, whose chunk table stays full while buffer writes are held. |
 | Most cross-unit invariants are proved by bounded checks. The MSI-X-after-CQE rule of tn_irq, the reserve bound, the host write order of tn_hif and the tag rules of tn_sqf hold at every depth, the last with at most four fetches open. | The tag-life argument joins the complete tn_sqf proof with tn_cmd, tn_cq and tn_qtab proofs of depth 10 to 16 and holds to 10 cycles, which does not reach a back-end completion or a data move. Another attempt at complete proofs of those three did not close: k-induction over tn_cq stage invariants on its steady path, and PDR on the other two. The tn_cmd harness ties the Abort slots to idle, so no proof covers the Abort and cancel-one paths, and the tn_sqf harness holds every grant until it is taken, although tn_arb may now withdraw one. Formal proofs (Depths) gives each depth, what it covers and the attempts. |
@@ -206,7 +206,9 @@ tn_cmd on this release's RTL and constraints.
 | A coalescing timer can fire up to 512 ticks late with a very small COAL_TICK and a stalled host. | Stamps are 9 bits. |
 | Two mutant proofs are not eqy or mcy runs: m07 uses Yosys equivalence passes at the `TN_SMALL` sizes, and m08 and m30 a SymbiYosys miter under the read channel rules. | eqy cuts at every matched flop, and the m07 fault is masked by a second flop (the partition of `irq_valid_o` fails there). eqy takes no assumptions, which m08 and m30 need. |
 | The read beat buffers of tn_hif take 55 register-file macros (32 KiB for tn_dma alone). | Data reads must cover 1,000 cycles of host latency at full rate with R never held, so tn_dma's buffer holds all 64 reads of 16 beats. |
-| Host-to-buffer moves run at about half rate when the host and buffer addresses differ modulo 32 bytes and the host interleaves the beats of different reads: 0.508 host beats a cycle for 4 KiB writes at a PRP1 offset of 4, against 1.000 at offset 0 (`test`, unit dma/h2c_rate_offset), and 2 MiB writes at unaligned offsets moved 0.41 to 0.45 payload beats a cycle against 0.53 aligned (limits_mdts_queues). | The slot writer of tn_dma_h2c keeps one carry and flushes it when the next beat belongs to another read. A carry per read tracker (64 x 289 bits) would remove it. The throughput targets are set for 128 KiB transfers, which the tests run page aligned. |
+| Host-to-buffer moves at a PRP1 offset that is not a multiple of 32 bytes run at 0.94 host beats a cycle, against 1.000 aligned (`test`, unit dma/h2c_rate_offset at offsets 4, 12, 20 and 28). | A read that ends inside a chunk shares its last buffer beat with the next read, and each writes its own part, so a 4 KiB chunk at offset 4 takes 136 buffer W beats for 129 host beats. That is still about 14.5 GB/s at 480 MHz. |
 | Under weighted round robin the shares follow the weights over many rounds, not within each round. | Entries that tn_sqf could not reserve go back to their class as a refund, and a refund that arrives after the credits were reloaded counts in the next round. A refund to a class with nothing pending is lost at the reload. |
-| The queue-delete tests check that every CQE of the deleted SQ had its AW before, or among the first four AW handshakes after, the OUTSTANDING read that returned 0, but no run has yet issued a CQE after that read. | The order half of the check has not been seen to fail. The completion half is the earlier check with a wait of up to 3,000 cycles added. |
+| The reset-matrix queue-delete tests (`reset_matrix_qdelete_*`) never issue a CQE of the deleted SQ after the OUTSTANDING read that returned 0, so their order check judges nothing. | `collide_delete_outstanding` does on every seed (6 to 8 CQEs judged per run), and its last CQE came at the fourth AW handshake after the read, the bound itself. |
 | The unit testbenches of tn_arb, tn_dma, tn_irq and tn_sqf were written together with this release's fixes of those units, after reading their RTL. | The top-level tests at the limits, of faults in combination, of the port rules and of MSI-X against resets were written from the interface specification alone, without reading the RTL. review_desc_waits_rsp and be_desc_over_tags came from a read of the RTL. |
+| `mix_random` seed 7, which is not in the suite, stops with "vector 3 has more than 4096 states". | The reference model keeps every coalescing state the specification allows for a vector and gives up past 4,096 of them. The model before this release stops on that seed in the same way. |
+| The specification bounds the host write queue at four writes but does not give its admission rule, and with AWREADY held the queue was seen to take fewer (a third CQE is refused behind two CQEs, a CQE behind two data bursts). | No test can build a full queue from the ports, so `msix_mask_withdraw` builds the wait for the host write queue from two queued releases, which the specification's limit of two waiting messages covers. |

@@ -58,6 +58,39 @@ TB_TEST(qchan_race) {
   co_await env.drain();
 }
 
+// Stray R and B beats offered to a stopped instance. The clock restarts when
+// a doorbell wakes it, and the beat is taken while the device is still in
+// Q_STOPPED, with every unit clock closed.
+TB_TEST(qchan_stray_stopped) {
+  if (!co_await bringup(env, 1, 64)) co_return;
+  for (int round = 0; round < 4; round++) {
+    bool r = round % 2 == 0;
+    {
+      auto cmd = env.submit(1, env.make_rw(false, 1, 8 * round, 7));
+      co_await env.wait_done(cmd);
+    }
+    co_await cycles(3000);
+    if (!co_await quiesce(env)) {
+      fail("idle instance denied quiescence");
+      co_return;
+    }
+    co_await cycles(100);
+    uint64_t events = env.evt_count[EV_STRAY];
+    (r ? env.host.stray_r : env.host.stray_b) = 1;
+    co_await cycles(100);
+    auto wake = env.submit(1, env.make_rw(false, 1, 100 + 8 * round, 7));
+    uint64_t t0 = env.now;
+    co_await until([&env, events, t0] { return env.evt_count[EV_STRAY] > events || env.now - t0 > 5000; });
+    TB_CHECK(env.host.stray_r == 0 && env.host.stray_b == 0, "stray %s never taken", r ? "R" : "B");
+    TB_CHECK(env.evt_count[EV_STRAY] > events, "stray %s taken in Q_STOPPED raised no event (round %d)",
+             r ? "R" : "B", round);
+    co_await env.wait_done(wake);
+    uint32_t csts = co_await env.bar.read(R_CSTS);
+    TB_CHECK(csts == 1, "CSTS reads %08x after a stray response in Q_STOPPED", csts);
+  }
+  co_await env.drain();
+}
+
 TB_TEST(review_aer_idle) {
   if (!co_await bringup(env, 1, 64)) co_return;
   auto aer = env.submit(0, env.new_cmd(0x0c));

@@ -92,7 +92,8 @@ struct Bench {
   std::deque<int> granted;                  // in grant order, waiting for AR
   std::vector<std::deque<int>> by_id;       // host view of the reads on each ID
   int r_on_bus = -1;
-  int stray_id = -1;  // stray beat on the bus
+  int stray_id = -1;    // stray beat on the bus
+  int stray_b_id = -1;  // stray B on the bus
   int min_latency = 20, max_latency = 100;
   int error_percent = 0, arready_percent = 100, beat_gap_percent = 0, stray_percent = 0;
   uint64_t strays_sent = 0, stray_events = 0;
@@ -113,6 +114,9 @@ struct Bench {
   // input valids high
   bool gate = false;
   uint64_t gated_cycles = 0;
+  // With stopped set, ret_i is high and the unit gets no edge, as in Q_STOPPED, while the host
+  // still completes R and B on the root clock
+  bool stopped = false;
   uint64_t window_from = 0, window_to = 0;
 
   Bench(Run& r, int argc, char** argv) : run(r), by_id(HOST_RIDS) {
@@ -361,6 +365,11 @@ struct Bench {
     dut->m_host_arready_i = run.chance(arready_percent);
     drive_r();
     drive_writes();
+    dut->ret_i = stopped;
+    if (stray_b_id >= 0) {
+      dut->m_host_bvalid_i = 1;
+      dut->m_host_bid_i = uint8_t(stray_b_id);
+    }
 
     dut->clk_i = 0;
     dut->eval();
@@ -415,7 +424,11 @@ struct Bench {
     bool wake = dut->clr_i || dut->sqf_rd_valid_i || dut->prp_rd_valid_i || dut->dma_rd_valid_i ||
                 dut->m_host_rvalid_i || dut->dma_wr_valid_i || dut->cq_wr_valid_i || dut->irq_wr_valid_i ||
                 dut->m_host_bvalid_i;
-    if (gate && !dut->busy_o && !wake) {
+    if (stopped) {
+      for (int c = 0; c < CLIENTS; c++) rd_fire[c] = rdb_fire[c] = false;
+      for (int c = 0; c < WRITERS; c++) wr_fire[c] = wrb_fire[c] = false;
+      ar_fire = aw_fire = w_fire = false;
+    } else if (gate && !dut->busy_o && !wake) {
       gated_cycles++;
       for (int c = 0; c < CLIENTS; c++) rd_fire[c] = rdb_fire[c] = false;
       for (int c = 0; c < WRITERS; c++) wr_fire[c] = wrb_fire[c] = false;
@@ -436,7 +449,12 @@ struct Bench {
     }
     if (aw_fire) on_aw(aw_addr, aw_len);
     if (w_fire) on_w(w_data, w_strb, w_last, w_early);
-    if (b_fire) b_sent++;
+    if (b_fire && stray_b_id >= 0) {
+      strays_sent++;
+      stray_b_id = -1;
+    } else if (b_fire) {
+      b_sent++;
+    }
     if (r_fire && stray_id >= 0) {
       strays_sent++;
       stray_id = -1;
@@ -698,6 +716,47 @@ static void test_clear_stray(Bench& b) {
   b.run_until_done(200000);
 }
 
+// Stray R beats and B responses taken while ret_i is high and the unit has no clock, each of
+// which must raise evt_stray_o in its own cycle. Reads and writes run before and after.
+static void test_stop_stray(Bench& b) {
+  for (int round = 0; round < 2; round++) {
+    for (int c = 0; c < CLIENTS; c++) {
+      b.cm[size_t(c)].enabled = true;
+      b.cm[size_t(c)].total = 30;
+    }
+    for (int c = 0; c < WRITERS; c++) {
+      b.wm[size_t(c)].total = 20;
+      b.wm[size_t(c)].max_len = c == W_DMA ? 7 : 0;
+    }
+    b.run_until_done(200000);
+    CHECK(b.run, b.dut->idle_o && !b.dut->busy_o, "not idle before the stop");
+
+    b.stopped = true;
+    for (int i = 0; i < 40; i++) {
+      b.run_for(b.run.range(0, 3));
+      uint64_t sent = b.strays_sent;
+      if (b.run.chance(50)) {
+        b.stray_id = int(b.run.range(0, HOST_RIDS - 1));
+        b.dut->m_host_rvalid_i = 1;
+        b.dut->m_host_rid_i = uint8_t(b.stray_id);
+        b.dut->m_host_rlast_i = b.run.chance(50);
+        b.dut->m_host_rresp_i = uint8_t(b.run.range(0, 3));
+        b.dut->m_host_ruser_i = b.run.chance(50);
+      } else {
+        b.stray_b_id = int(b.run.range(0, HOST_RIDS - 1));
+      }
+      b.step();
+      CHECK(b.run, b.strays_sent == sent + 1, "stray %d not taken while stopped", i);
+      CHECK(b.run, b.stray_events == b.strays_sent, "stray %d while stopped: %llu sent, %llu events", i,
+            (unsigned long long)b.strays_sent, (unsigned long long)b.stray_events);
+    }
+    b.stopped = false;
+    b.run_for(4);
+    CHECK(b.run, b.stray_events == b.strays_sent, "after the stop: %llu strays sent, %llu events",
+          (unsigned long long)b.strays_sent, (unsigned long long)b.stray_events);
+  }
+}
+
 // rst_ni with reads out and beats waiting in every buffer, then requests from the first cycle
 // after it
 static void test_hard_reset(Bench& b) {
@@ -797,6 +856,8 @@ int main(int argc, char** argv) {
     test_clear(b);
   } else if (t == "clear_stray") {
     test_clear_stray(b);
+  } else if (t == "stop_stray") {
+    test_stop_stray(b);
   } else if (t == "hard_reset") {
     test_hard_reset(b);
   } else if (t == "random") {

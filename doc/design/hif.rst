@@ -193,6 +193,17 @@ BID or with no write outstanding, is taken and dropped, and
 not reset together with us. A stray beat on an ID that we have just handed
 out again cannot be told apart from a real one.
 
+In Q_STOPPED (``ret_i`` high) our clock is stopped, but ``m_host_rready_o``
+and ``m_host_bready_o`` stay high, so the host can still complete a
+response at a ``clk_i`` edge. The instance stops only when it is idle, so
+every such response is a stray. The B check already works from the port
+without a register. An R beat would never reach the input register, so
+``evt_stray_o`` also follows ``m_host_rvalid_i`` directly while ``ret_i`` is
+high. EVT_STATUS runs on the root clock and records the event, and the beat
+does not wake the instance. For example, a host that replays a B response
+and an R beat after its own reset, while the instance is stopped, raises
+event 5 once for each.
+
 Reset, clear and power
 ^^^^^^^^^^^^^^^^^^^^^^
 

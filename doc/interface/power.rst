@@ -53,7 +53,8 @@ cycle in Q_REQUEST and decides there. It accepts if ``aspm_idle_o`` is high
 and that cycle is quiet, and otherwise denies. An accepted request lowers
 ``qacceptn_o`` and enters Q_STOPPED, where every clock gate is closed
 (whatever the units ask), the RAMs are put in retention and the AXI4-Lite
-and APB READY outputs stay low. The power controller may then stop
+and APB READY outputs stay low. The R and B READY outputs of the host AXI4
+master stay high (see Host AXI4 master). The power controller may then stop
 ``clk_i``. The queue tables, the command context and every other RAM keep
 their contents. A denied request raises ``qdeny_o`` until ``qreqn_i``
 rises again, and then the device returns to Q_RUN.

@@ -293,8 +293,11 @@ module tn_hif_rd
           resp: in_hresp
       };
 
-  // A beat whose ID has nothing outstanding is dropped
-  assign evt_stray_o = in_valid_q && in_stray;
+  // A beat whose ID has nothing outstanding is dropped.
+  // In retention our clock is stopped while R stays ready, so the input
+  // register never sees a beat taken then. Nothing is outstanding in that
+  // state, so we report such a beat straight from the port.
+  assign evt_stray_o = (in_valid_q && in_stray) || (m_host_rvalid_i && m_host_rready_o && ret_i);
 
   // ------------------------------------------------------------------
   // Client buffers

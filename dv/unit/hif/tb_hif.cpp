@@ -96,6 +96,8 @@ struct Bench {
   int stray_b_id = -1;  // stray B on the bus
   int min_latency = 20, max_latency = 100;
   int error_percent = 0, arready_percent = 100, beat_gap_percent = 0, stray_percent = 0;
+  // Strays on the ID that AR presents, whose read the host has not taken
+  int ar_stray_percent = 0;
   uint64_t strays_sent = 0, stray_events = 0;
   uint64_t reset_done = 0;  // cycle of the first edge after the last reset
   bool clear_now = false;
@@ -207,8 +209,24 @@ struct Bench {
     return true;
   }
 
+  // A stray beat on the ID that AR presents in this cycle. Its read is granted, but the host has
+  // not taken the AR at an earlier edge, so the beat belongs to no read even if the AR is taken
+  // at the same edge.
+  bool pick_ar_stray() {
+    if (!ar_stray_percent || !dut->m_host_arvalid_o || !run.chance(ar_stray_percent)) return false;
+    unsigned id = dut->m_host_arid_o;
+    if (!by_id[id].empty()) return false;
+    stray_id = int(id);
+    dut->m_host_rvalid_i = 1;
+    dut->m_host_rid_i = uint8_t(id);
+    dut->m_host_rlast_i = run.chance(50);
+    dut->m_host_rresp_i = AXI_OKAY;
+    dut->m_host_ruser_i = 0;
+    return true;
+  }
+
   void drive_r() {
-    if (r_on_bus < 0 && stray_id < 0 && pick_stray()) return;
+    if (r_on_bus < 0 && stray_id < 0 && (pick_stray() || pick_ar_stray())) return;
     if (stray_id >= 0) return;
     if (r_on_bus < 0 && !run.chance(beat_gap_percent)) {
       std::vector<int> due;
@@ -799,6 +817,25 @@ static void test_random(Bench& b) {
   CHECK(b.run, b.strays_sent > 0, "no stray beat was sent");
 }
 
+// Stray beats on IDs whose reads are granted and presented on AR but not yet taken by the host,
+// with AR held back in most cycles. Each must raise evt_stray_o once and reach no client.
+static void test_ar_stray(Bench& b) {
+  b.min_latency = 5;
+  b.max_latency = 200;
+  b.arready_percent = 30;
+  b.ar_stray_percent = 20;
+  for (int c = 0; c < CLIENTS; c++) {
+    ClientModel& m = b.cm[size_t(c)];
+    m.enabled = true;
+    m.total = c == DMA ? 600 : 200;
+    m.req_percent = int(b.run.range(30, 100));
+    m.ready_percent = int(b.run.range(50, 100));
+  }
+  b.run_until_done(400000);
+  b.run.note("%llu stray beats", (unsigned long long)b.strays_sent);
+  CHECK(b.run, b.strays_sent > 0, "no stray beat was sent");
+}
+
 // Writes from all three clients with random AWREADY and WREADY. The order checker bound into
 // tn_hif checks AW and W order against acceptance order as well.
 static void setup_writes(Bench& b) {
@@ -856,6 +893,8 @@ int main(int argc, char** argv) {
     test_clear(b);
   } else if (t == "clear_stray") {
     test_clear_stray(b);
+  } else if (t == "ar_stray") {
+    test_ar_stray(b);
   } else if (t == "stop_stray") {
     test_stop_stray(b);
   } else if (t == "hard_reset") {

@@ -190,8 +190,19 @@ Stray responses
 An R beat whose ID has no read outstanding, or a B response with a nonzero
 BID or with no write outstanding, is taken and dropped, and
 ``evt_stray_o`` pulses once for it. This guards against a host side that was
-not reset together with us. A stray beat on an ID that we have just handed
-out again cannot be told apart from a real one.
+not reset together with us. A stray beat on an ID that has a read out on the
+port cannot be told apart from a real one.
+
+The owner FIFO counts a read from its grant, but the read is outstanding on
+the port only from its AR handshake. A read can wait in the AR buffer for
+as long as the host holds ARREADY low, so every ID also has a 2-bit count of
+reads whose AR was taken, and the stray check uses that count. An R beat
+taken at the same edge as the AR of its ID is also a stray, because AXI lets
+the host answer only after the handshake. We register that match with the
+beat and require one more taken read in that case. For example, a data read
+granted on ID 9 waits in the AR buffer while ARREADY is low, and the host
+sends a beat on ID 9. The beat is dropped and reported, and the read keeps
+all of its credits for its own beats.
 
 In Q_STOPPED (``ret_i`` high) our clock is stopped, but ``m_host_rready_o``
 and ``m_host_bready_o`` stay high, so the host can still complete a
@@ -250,6 +261,8 @@ AwWithinLimit, AwWithinPage   At most 8 beats (256 bytes), never across
 BeatCountMatchesLen           The client's ``last`` comes on beat ``len``
 AllocFreeOrJoin, DmaShared    IDs are handed out by the rules above
 NoOwnerFifoOverflow           No ID gets a third read
+IssuedWithinGranted           An AR is taken only for a read that is
+                              granted and not yet taken
 GrantFits                     A read is granted only with credits for all
                               of its beats
 CreditsMatchRoom              Credits plus beats in flight plus beats

@@ -60,7 +60,10 @@ Read responses ``RRESP`` = SLVERR stands for a Completer Abort, DECERR for an
 Unsupported Request, and ``m_host_ruser_i`` high on an OKAY beat for a
 poisoned completion. A write response other than OKAY is a fatal error of the
 controller (CSTS.CFS). A response whose ID has nothing outstanding is
-dropped and reported to firmware (EVT_STATUS bit 5). In Q_STOPPED
+dropped and reported to firmware (EVT_STATUS bit 5). A read is outstanding
+from the ``clk_i`` edge after the one that takes its AR until its RLAST beat
+is taken, so a beat on an ID whose AR is presented and not yet taken, or is
+taken at the same edge as the beat, is such a response. In Q_STOPPED
 ``m_host_rready_o`` and ``m_host_bready_o`` stay high and nothing is
 outstanding, so every response taken then is reported in this way. It does
 not wake the block.

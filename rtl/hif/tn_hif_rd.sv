@@ -92,6 +92,8 @@ module tn_hif_rd
   logic                    id_head_q     [HOST_RIDS];
   logic                    id_head_d     [HOST_RIDS];
   rctx_t                   id_ctx_q      [HOST_RIDS] [2];
+  logic    [          1:0] id_issued_q   [HOST_RIDS];
+  logic    [          1:0] id_issued_d   [HOST_RIDS];
 
   logic    [HOST_RIDS-1:0] id_free;
   logic    [HOST_RIDS-1:0] id_dma_single;
@@ -159,6 +161,7 @@ module tn_hif_rd
   ar_entry_t                   ar_out;
   logic                        ar_out_valid;
   logic      [            1:0] ar_count;
+  logic                        ar_fire;
   hrd_req_t                    granted_req;
   client_e                     granted_client;
   rid_t                        granted_id;
@@ -230,11 +233,13 @@ module tn_hif_rd
   assign m_host_arlen_o = 8'(ar_out.len);
   assign m_host_arsize_o = 3'(BEAT_SHIFT);
   assign m_host_arburst_o = 2'b01;
+  assign ar_fire = ar_out_valid && m_host_arready_i;
 
   // ------------------------------------------------------------------
   // R input register and owner lookup
   // ------------------------------------------------------------------
   logic            in_valid_q;
+  logic            in_with_ar_q;
   rid_t            in_id_q;
   data_t           in_data_q;
   logic      [1:0] in_resp_q;
@@ -251,11 +256,15 @@ module tn_hif_rd
 
   // The clear leaves a beat taken in its cycle alone. Nothing is outstanding
   // then, so the beat is a stray and must still be reported.
+  // A beat taken at the edge that also takes the AR of its ID cannot belong
+  // to that read, so we note it for the stray check.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_valid_q <= 1'b0;
+      in_valid_q   <= 1'b0;
+      in_with_ar_q <= 1'b0;
     end else begin
-      in_valid_q <= m_host_rvalid_i && run_i;
+      in_valid_q   <= m_host_rvalid_i && run_i;
+      in_with_ar_q <= ar_fire && (m_host_arid_o == m_host_rid_i);
     end
   end
 
@@ -283,7 +292,9 @@ module tn_hif_rd
 
   // The last beat pops the owner FIFO as it is routed, so the next beat of
   // the ID, one cycle behind, already sees the next read.
-  assign in_stray = (id_count_q[in_id_q] == 2'd0);
+  // The owner FIFO counts a read from its grant, but the host may answer it
+  // only after its AR handshake, so the stray check counts from there.
+  assign in_stray = (id_issued_q[in_id_q] == {1'b0, in_with_ar_q});
   assign in_owner = id_owner_q[in_id_q];
   assign in_done = in_valid_q && !in_stray && in_last_q;
   assign in_beat = '{
@@ -365,18 +376,36 @@ module tn_hif_rd
     end
   end
 
+  // Reads per ID whose AR the host has taken
+  always_comb begin
+    for (int i = 0; i < int'(HOST_RIDS); i++) begin
+      id_issued_d[i] = id_issued_q[i];
+      if (in_done && (in_id_q == rid_t'(i))) begin
+        id_issued_d[i] = id_issued_d[i] - 2'd1;
+      end
+      if (ar_fire && (ar_out.id == rid_t'(i))) begin
+        id_issued_d[i] = id_issued_d[i] + 2'd1;
+      end
+      if (clr_i) begin
+        id_issued_d[i] = '0;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int i = 0; i < int'(HOST_RIDS); i++) begin
-        id_count_q[i] <= '0;
-        id_owner_q[i] <= CLIENT_SQF;
-        id_head_q[i]  <= 1'b0;
+        id_count_q[i]  <= '0;
+        id_owner_q[i]  <= CLIENT_SQF;
+        id_head_q[i]   <= 1'b0;
+        id_issued_q[i] <= '0;
       end
     end else begin
       for (int i = 0; i < int'(HOST_RIDS); i++) begin
-        id_count_q[i] <= id_count_d[i];
-        id_owner_q[i] <= id_owner_d[i];
-        id_head_q[i]  <= id_head_d[i];
+        id_count_q[i]  <= id_count_d[i];
+        id_owner_q[i]  <= id_owner_d[i];
+        id_head_q[i]   <= id_head_d[i];
+        id_issued_q[i] <= id_issued_d[i];
       end
     end
   end
@@ -431,6 +460,8 @@ module tn_hif_rd
   `TN_ASSERT_IMPL(DmaShared, ar_push && (granted_client == CLIENT_DMA),
                   granted_id >= rid_t'(CTRL_RIDS), clk_i, rst_ni)
   `TN_ASSERT_IMPL(NoOwnerFifoOverflow, ar_push, id_count_q[granted_id] != 2'd2, clk_i, rst_ni)
+  `TN_ASSERT_IMPL(IssuedWithinGranted, ar_fire,
+                  id_issued_q[m_host_arid_o] < id_count_q[m_host_arid_o], clk_i, rst_ni)
   `TN_ASSERT_IMPL(ArBufferRoom, ar_push, ar_in_ready, clk_i, rst_ni)
   `TN_ASSERT_IMPL(ReadyOnlyInRun, m_host_rready_o, run_i, clk_i, rst_ni)
 

@@ -113,6 +113,9 @@ class HostAxi {
   // Strays among real traffic: an R beat on an ID with no read outstanding
   // while other IDs have reads, and a B with a nonzero ID at any time
   unsigned stray_r_busy = 0, stray_b_busy = 0;
+  // Stray R beats on the ID that AR presents, whose read the host has not
+  // taken at an earlier edge
+  unsigned stray_r_ar = 0;
   HResp stray_resp = HResp::OK;
   std::function<void(bool r, unsigned id)> on_stray;
 
@@ -170,7 +173,7 @@ class HostAxi {
     b_taken_ = aw_count_;
     r_valid_ = r_stray_ = false;
     b_valid_ = b_stray_ = false;
-    stray_r = stray_b = stray_r_busy = stray_b_busy = 0;
+    stray_r = stray_b = stray_r_busy = stray_b_busy = stray_r_ar = 0;
     ar_hold_.reset();
     aw_hold_.reset();
     w_hold_.reset();
@@ -225,7 +228,7 @@ class HostAxi {
     // R
     if (r_valid_ && t->m_host_rready_o && r_stray_) {
       r_valid_ = r_stray_ = false;
-      (r_stray_busy_ ? stray_r_busy : stray_r)--;
+      (r_stray_ar_ ? stray_r_ar : r_stray_busy_ ? stray_r_busy : stray_r)--;
       if (on_stray) on_stray(true, r_id_);
     } else if (r_valid_ && t->m_host_rready_o) {
       auto& q = rq_[r_id_];
@@ -334,6 +337,7 @@ class HostAxi {
 
     if (!r_valid_ && stray_r) pick_stray();
     if (!r_valid_ && stray_r_busy) pick_busy_stray();
+    if (!r_valid_ && stray_r_ar) pick_ar_stray();
     if (!r_valid_ && !chance(bp) && !r_stall.step()) pick_beat(now);
     t->m_host_rvalid_i = r_valid_;
     if (r_valid_) {
@@ -378,7 +382,7 @@ class HostAxi {
     r_payload_ = false;
     r_fault_ = false;
     r_valid_ = r_stray_ = true;
-    r_stray_busy_ = false;
+    r_stray_busy_ = r_stray_ar_ = false;
   }
 
   // One beat on a free ID while other IDs have reads outstanding. An ID that
@@ -398,6 +402,23 @@ class HostAxi {
     r_payload_ = false;
     r_fault_ = false;
     r_valid_ = r_stray_ = r_stray_busy_ = true;
+    r_stray_ar_ = false;
+  }
+
+  // One beat on the ID that AR presents now, if the host has no read of that
+  // ID. The AR may be taken at the same edge as the beat, which AXI does not
+  // allow for a real answer, so the beat belongs to no read either way.
+  void pick_ar_stray() {
+    if (!top->m_host_arvalid_o || rq_.count(top->m_host_arid_o) || !chance(0.5)) return;
+    r_id_ = top->m_host_arid_o;
+    for (auto& b : r_beat_) b = urand(0, 255);
+    r_last_ = chance(0.5);
+    r_resp_ = stray_resp == HResp::CA ? 2 : stray_resp == HResp::UR ? 3 : 0;
+    r_user_ = stray_resp == HResp::POISON;
+    r_payload_ = false;
+    r_fault_ = false;
+    r_valid_ = r_stray_ = r_stray_ar_ = true;
+    r_stray_busy_ = false;
   }
 
   // A read whose beats may go out now
@@ -480,7 +501,7 @@ class HostAxi {
   std::deque<std::pair<uint64_t, uint64_t>> ar_log_;
   unsigned late_reads_ = 0;
   bool r_valid_ = false, r_last_ = false, r_user_ = false, r_payload_ = false, r_fault_ = false;
-  bool r_stray_busy_ = false;
+  bool r_stray_busy_ = false, r_stray_ar_ = false;
   unsigned b_stray_id_ = 0;
   unsigned r_id_ = 0, r_resp_ = 0;
   Beat r_beat_{};

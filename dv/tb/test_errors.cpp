@@ -86,6 +86,43 @@ TB_TEST(stray_response) {
   co_await env.drain();
 }
 
+// Stray R beats on the ID that AR presents, before the host has taken that
+// AR, while AR is held back in half of the cycles. Each is dropped with event
+// 5, and every command completes with its own data.
+TB_TEST(stray_before_ar) {
+  if (!co_await bringup(env, 2, 64)) co_return;
+  env.host.bp = 0.5;
+  uint64_t faults = env.evt_count[EV_SQE_RD_ERR] + env.evt_count[EV_HOST_WR_ERR];
+  Traffic t;
+  t.queues = {1, 2};
+  t.depth = 8;
+  t.count = 160;
+  auto tr = start_traffic(env, t);
+  unsigned sent = 0;
+  while (tr->done < tr->count && !log().failed) {
+    co_await cycles(urand(50, 400));
+    uint64_t events = env.evt_count[EV_STRAY];
+    env.host.stray_resp = chance(0.5) ? HResp::OK : (HResp)urand(1, 3);
+    env.host.stray_r_ar = 1;
+    uint64_t t0 = env.now;
+    co_await until([&env, t0] { return env.host.stray_r_ar == 0 || env.now - t0 > 20000; });
+    TB_CHECK(env.host.stray_r_ar == 0, "no AR presented for 20,000 cycles under traffic");
+    sent++;
+    t0 = env.now;
+    co_await until([&env, events, t0] { return env.evt_count[EV_STRAY] > events || env.now - t0 > 5000; });
+    TB_CHECK(env.evt_count[EV_STRAY] > events, "stray R on an ID whose AR was not yet taken raised no event 5");
+  }
+  co_await until([tr = tr.get()] { return tr->done == tr->count; });
+  std::printf("FIGURE stray_before_ar strays=%u\n", sent);
+  TB_CHECK(sent >= 8, "only %u strays sent", sent);
+  TB_CHECK(env.evt_count[EV_SQE_RD_ERR] + env.evt_count[EV_HOST_WR_ERR] == faults,
+           "SQE read or host write error event with only strays injected");
+  uint32_t csts = co_await env.bar.read(R_CSTS);
+  TB_CHECK(csts == 1, "CSTS reads %08x after strays before their AR", csts);
+  env.host.bp = 0.0;
+  co_await env.drain();
+}
+
 TB_TEST(buf_error) {
   if (!co_await bringup(env, 2, 64)) co_return;
 

@@ -105,7 +105,18 @@ TB_TEST(stray_before_ar) {
     env.host.stray_resp = chance(0.5) ? HResp::OK : (HResp)urand(1, 3);
     env.host.stray_r_ar = 1;
     uint64_t t0 = env.now;
-    co_await until([&env, t0] { return env.host.stray_r_ar == 0 || env.now - t0 > 20000; });
+    co_await until([&env, tr = tr.get(), t0] {
+      return env.host.stray_r_ar == 0 || tr->done == tr->count || env.now - t0 > 20000;
+    });
+    // The last reads may have gone before a stray found an AR to ride on. A
+    // beat already picked is taken at the next edge.
+    if (env.host.stray_r_ar && tr->done == tr->count) {
+      co_await cycles(2);
+      if (env.host.stray_r_ar) {
+        env.host.stray_r_ar = 0;
+        break;
+      }
+    }
     TB_CHECK(env.host.stray_r_ar == 0, "no AR presented for 20,000 cycles under traffic");
     sent++;
     t0 = env.now;

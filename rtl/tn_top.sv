@@ -132,6 +132,8 @@ module tn_top
     output logic aspm_idle_o
 );
 
+  `include "tn_assert.svh"
+
   // ------------------------------------------------------------------
   // Reset and clocks
   // ------------------------------------------------------------------
@@ -904,5 +906,58 @@ module tn_top
       .rb_rsp_valid_o(irq_rb_rsp_valid),
       .rb_rsp_o      (irq_rb_rsp)
   );
+
+  // ------------------------------------------------------------------
+  // Checks
+  // ------------------------------------------------------------------
+  // Every unit gate is closed while ram_ret is high, so a unit never samples
+  // its own ret_i high. We check retention here on the root clock and from
+  // the unit ports only, because tn_irq is signed off as a netlist in which
+  // its internal names need not survive.
+`ifndef SYNTHESIS
+  localparam logic [NUM_UNITS-1:0] IRQ_UNIT = NUM_UNITS'(1) << U_IRQ;
+
+  logic units_idle;
+  logic msix_en_seen_q;
+  logic msix_fmask_seen_q;
+  logic msix_moved;
+  logic register_taken;
+
+  assign units_idle = sqf_idle && cmd_idle && prp_idle && dma_idle && hif_idle && cq_idle
+      && irq_idle;
+
+  // tn_irq compares the MSI-X pins with its own copy, so a pin that moves
+  // in retention keeps its busy_o high until the wake. We hold the pins as
+  // they were on entry to tell that wake from a unit left busy.
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      msix_en_seen_q    <= 1'b0;
+      msix_fmask_seen_q <= 1'b0;
+    end else if (!ram_ret) begin
+      msix_en_seen_q    <= msix_en_i;
+      msix_fmask_seen_q <= msix_fmask_i;
+    end
+  end
+
+  assign msix_moved = (msix_en_i != msix_en_seen_q) || (msix_fmask_i != msix_fmask_seen_q);
+
+  assign register_taken = (qtab_rb_valid && qtab_rb_ready) || (cmd_rb_valid && cmd_rb_ready)
+      || (irq_rb_valid && irq_rb_ready);
+
+  // Units quiet in retention
+  `TN_ASSERT_IMPL(UnitsIdleInRetention, ram_ret, units_idle, clk_i, rst_n)
+  `TN_ASSERT_IMPL(UnitsNotBusyInRetention, ram_ret,
+                  (unit_busy == '0) || ((unit_busy == IRQ_UNIT) && msix_moved), clk_i, rst_n)
+  `TN_ASSERT_IMPL(NoClearInRetention, ram_ret, !ctl_clr, clk_i, rst_n)
+
+  // No transfer into a stopped unit
+  // A handshake into a stopped unit would be lost. For tn_irq these channels,
+  // with its busy_o and idle_o, also cover every cause of a table RAM access.
+  `TN_ASSERT_IMPL(NoRegisterAccessInRetention, ram_ret, !register_taken, clk_i, rst_n)
+  `TN_ASSERT_IMPL(NoDoorbellInRetention, ram_ret, !(db_valid && db_ready), clk_i, rst_n)
+  `TN_ASSERT_IMPL(NoIrqEventInRetention, ram_ret, !(irq_valid && irq_ready), clk_i, rst_n)
+
+  `TN_COVER(MsixMovedInRetention, ram_ret && msix_moved, clk_i, rst_n)
+`endif
 
 endmodule

@@ -93,3 +93,18 @@ retention and stopped go together, that READY is never opened while
 accepted, and that an accept only happens on a quiet cycle after the
 threshold. Cover points mark an accept, a deny and a wake request in
 Q_STOPPED.
+
+A unit cannot check retention on its own clock, because its gate is closed
+in every cycle where ``ram_ret`` is high and it never samples ``ret_i``
+high. tn_top checks retention instead, on the root clock and from the unit
+ports only. While ``ram_ret`` is high every unit must be idle and not busy,
+tn_ctl must not pulse its clear, and no handshake may complete on a
+register bus, the doorbell channel or the CQE event into tn_irq. Such a
+handshake would be lost, and for tn_irq these ports together with its busy
+and idle outputs cover every cause of an MSI-X table access.
+
+tn_irq is the one unit allowed to be busy in retention. Its ``busy_o``
+compares the MSI-X pins with its own copy, so a function unmask of a
+stopped instance keeps it busy until the wake. The check allows that busy
+only while a pin differs from its value on entry to retention. We read no
+hierarchical names here, because tn_irq is signed off as a netlist.

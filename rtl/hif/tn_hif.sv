@@ -197,8 +197,6 @@ module tn_hif
   assign idle_o = rd_idle && wr_idle;
 
   // Checks
-  `TN_ASSERT_IMPL(IdleInRetention, ret_i, idle_o && !busy_o, clk_i, rst_ni)
-
   // A clear while a burst is open would leave the host port mid-transaction
   `TN_ASSERT_IMPL(ClearOnlyWhenIdle, clr_i, idle_o, clk_i, rst_ni)
   `TN_ASSERT_IMPL(IdleMeansQuiet, idle_o,

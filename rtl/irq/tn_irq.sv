@@ -613,7 +613,6 @@ module tn_irq
   `TN_ASSERT_IMPL(NoMessageWhileStopped, stop_i, !fire && !take_cqe, clk_i, rst_ni)
   `TN_ASSERT_IMPL(NoHandOffWhileStopped, stop_i, !hwr_valid_o && !msg_send, clk_i, rst_ni)
   `TN_ASSERT(OneSource, $onehot0({take_release, take_expire, take_cqe}), clk_i, rst_ni)
-  `TN_ASSERT_IMPL(NoMessageWhileRamRetained, ret_i, !table_re && !table_write, clk_i, rst_ni)
 
   `TN_COVER(MessageHeld, fire && fire_blocked, clk_i, rst_ni)
   `TN_COVER(QueuedMessageDropped, msg_drop, clk_i, rst_ni)

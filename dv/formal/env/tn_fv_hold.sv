@@ -1,6 +1,8 @@
 // Valid/ready rule as an environment assumption
 module tn_fv_hold #(
-    parameter int unsigned WIDTH = 1
+    parameter int unsigned WIDTH = 1,
+    // The sender may drop a valid that was not taken, and raise a new one later
+    parameter bit WITHDRAW = 1'b0
 ) (
     input logic             clk_i,
     input logic             rst_ni,
@@ -27,7 +29,7 @@ module tn_fv_hold #(
 `ifdef FORMAL
   always_comb begin
     if (rst_ni && held_q) begin
-      assume (valid_i && data_i == data_q);
+      assume ((WITHDRAW || valid_i) && (!valid_i || data_i == data_q));
     end
   end
 `endif

@@ -1,5 +1,5 @@
-// Proof harness for tn_sqf: free grants, reserve replies, host reads and
-// tag returns
+// Proof harness for tn_sqf: free grants that may be withdrawn, reserve
+// replies, host reads and tag returns
 module tn_sqf_fv
   import tn_pkg::*;
 (
@@ -562,15 +562,37 @@ module tn_sqf_fv
     end
   end
 
-  tn_fv_hold #($bits(
-      grant_t
-  )) u_hold_grant (
+  // tn_arb withdraws a grant whose SQ leaves the pending vector
+  tn_fv_hold #(
+      .WIDTH   ($bits(grant_t)),
+      .WITHDRAW(1'b1)
+  ) u_hold_grant (
       .clk_i  (clk_i),
       .rst_ni (rst_ni && !clr_i),
       .valid_i(grant_valid_i),
       .ready_i(grant_ready),
       .data_i (grant_i)
   );
+
+  // Withdrawn grants, for the cover run
+  logic grant_waits_q, withdrawn_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_waits_q <= 1'b0;
+      withdrawn_q   <= 1'b0;
+    end else begin
+      grant_waits_q <= grant_valid_i && !grant_ready && !clr_i;
+      withdrawn_q   <= withdrawn_q || (grant_waits_q && !grant_valid_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      CoverGrantWithdrawn : cover (grant_waits_q && !grant_valid_i);
+      CoverSqeAfterWithdrawal : cover (withdrawn_q && sqe_valid && sqe_ready_i);
+    end
+  end
   tn_fv_hold #($bits(
       tag_t
   )) u_hold_free (

@@ -59,3 +59,30 @@ bind tn_top tn_sqhd_chk u_sqhd_chk (
     .sqh_read_i    (u_cq.load_read),
     .sqh_read_tag_i(u_cq.s2_q.tag)
 );
+
+// Abort slots of tn_ctl against the hits and cancel-one of tn_cmd
+bind tn_top tn_abort_chk u_abort_chk (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_n),
+    .clr_i         (ctl_clr),
+    .sqe_valid_i   (sqe_valid),
+    .sqe_ready_i   (sqe_ready),
+    .sqe_i         (sqe),
+    .cpl_valid_i   (cpl_valid),
+    .cpl_ready_i   (cpl_ready),
+    .cpl_i         (cpl),
+    .slots_i       (abort_slots),
+    .hit_valid_i   (abort_hit_valid),
+    .hit_i         (abort_hit),
+    .prp_valid_i   (prp_valid),
+    .prp_ready_i   (prp_ready),
+    .prp_i         (prp),
+    .dmac_valid_i  (dmac_valid),
+    .dmac_ready_i  (dmac_ready),
+    .dmac_i        (dmac),
+    .desc_valid_i  (be_desc_valid_o),
+    .desc_i        (be_desc_o),
+    .cancel_valid_i(cancel_one_valid),
+    .cancel_ready_i(cancel_one_ready),
+    .cancel_i      (cancel_one)
+);

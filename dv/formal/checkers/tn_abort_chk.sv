@@ -10,7 +10,10 @@ module tn_abort_chk
   import tn_pkg::*;
 #(
     parameter bit CTL_OWN = 1'b1,
-    parameter bit CMD_OWN = 1'b1
+    parameter bit CMD_OWN = 1'b1,
+    // The search for a hit's command is costly for the solver, so a proof
+    // harness can leave it to simulation and check a stronger form itself
+    parameter bit TARGET  = 1'b1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -50,6 +53,7 @@ module tn_abort_chk
   logic [NUM_TAGS-1:0] out_q, hit_q, owed_q, shown_q, taken_q;
   qid_t [NUM_TAGS-1:0] sqid_q;
   cid_t [NUM_TAGS-1:0] cid_q;
+  seq_t [NUM_TAGS-1:0] seq_q;
   count_t [NUM_TAGS-1:0] total_q, sent_q;
 
   // Per-slot state
@@ -88,15 +92,19 @@ module tn_abort_chk
     end
   end
 
-  // Commands the hit can name: counted by its slot, with the slot's SQID and CID
+  // Commands the hit can name: in flight, fetched before the slot was armed
+  // and with its SQID and CID. Under the slot rules these are the commands the
+  // slot counts, and the sequence compare is the one tn_cmd makes.
   logic [NUM_TAGS-1:0] hit_tags;
   abort_slot_t hit_slot;
+  seq_t [NUM_TAGS-1:0] seq_gap;
 
   assign hit_slot = slots_i[hit_i.slot];
 
   always_comb begin
     for (int unsigned t = 0; t < NUM_TAGS; t++) begin
-      hit_tags[t] = hit_valid_i && counted_now[hit_i.slot][t] && sqid_q[t] == hit_slot.sqid
+      seq_gap[t] = seq_q[t] - hit_slot.seq;
+      hit_tags[t] = hit_valid_i && out_q[t] && seq_gap[t][SEQ_W-1] && sqid_q[t] == hit_slot.sqid
           && cid_q[t] == hit_slot.cid;
     end
   end
@@ -212,6 +220,7 @@ module tn_abort_chk
     if (sqe_fire) begin
       sqid_q[sqe_idx] <= sqe_i.sqid;
       cid_q[sqe_idx]  <= sqe_i.sqe[31:16];
+      seq_q[sqe_idx]  <= sqe_i.seq;
       sent_q[sqe_idx] <= '0;
     end
   end
@@ -231,13 +240,14 @@ module tn_abort_chk
   assign ctl_ok = (held_ok & arm_ok & close_ok) == '1;
 
   // Rules of tn_cmd
-  logic hit_ok, cpl_ok, cancel_ok, chunk_ok, desc_ok;
+  logic hit_ok, target_ok, cpl_ok, cancel_ok, chunk_ok, desc_ok;
   logic status_good, cancel_dmac;
   count_t cancel_sent;
 
   assign status_good = status_is_ok(cpl_i.status);
 
-  assign hit_ok = !hit_valid_i || (hit_slot.valid && !answered_q[hit_i.slot] && hit_tags != '0);
+  assign hit_ok = !hit_valid_i || (hit_slot.valid && !answered_q[hit_i.slot]);
+  assign target_ok = !hit_valid_i || hit_tags != '0;
 
   // An aborted command never completes as a success, and never before its
   // cancel-one is taken. Command Abort Requested alone tells nothing, because
@@ -281,7 +291,10 @@ module tn_abort_chk
   if (CMD_OWN) begin : g_cmd_assert
     always_ff @(posedge clk_i) begin
       if (live) begin
-        HitOnceForCounted : assert (hit_ok);
+        HitOnArmedSlot : assert (hit_ok);
+        if (TARGET) begin
+          HitForCounted : assert (target_ok);
+        end
         AbortedCplAfterCancel : assert (cpl_ok);
         CancelBeforeLastChunk : assert (cancel_ok);
         NoChunkAfterHit : assert (chunk_ok);
@@ -291,15 +304,17 @@ module tn_abort_chk
   end else begin : g_cmd_assume
     always_comb begin
       if (live) begin
-        assume (hit_ok && cpl_ok && cancel_ok && chunk_ok && desc_ok);
+        assume (hit_ok && target_ok && cpl_ok && cancel_ok && chunk_ok && desc_ok);
       end
     end
   end
 `else
   SlotRules :
   assert property (@(posedge clk_i) disable iff (!live) ctl_ok);
-  HitOnceForCounted :
+  HitOnArmedSlot :
   assert property (@(posedge clk_i) disable iff (!live) hit_ok);
+  HitForCounted :
+  assert property (@(posedge clk_i) disable iff (!live) target_ok);
   AbortedCplAfterCancel :
   assert property (@(posedge clk_i) disable iff (!live) cpl_ok);
   CancelBeforeLastChunk :

@@ -1,5 +1,5 @@
-// Proof harness for tn_cmd: fetched entries, the units behind it and a
-// firmware that programs namespaces and completes what it popped
+// Proof harness for tn_cmd: fetched entries, the units behind it, Abort
+// slots, and a firmware that programs namespaces and completes what it popped
 module tn_cmd_fv
   import tn_pkg::*;
   import tn_cmd_pkg::*;
@@ -44,6 +44,8 @@ module tn_cmd_fv
     input status_t  be_rsp_status_i,
     input logic     cpl_ready_i,
 
+    input abort_slot_t [ABORT_SLOTS-1:0] abort_slots_i,
+
     input logic    rb_valid_i,
     input rb_req_t rb_req_i
 );
@@ -80,6 +82,15 @@ module tn_cmd_fv
   prp_chunk_t prpc;
   dma_evt_t devt;
   be_rsp_t be_rsp;
+
+  // The tag life proof keeps every slot idle to reach its depth
+  abort_slot_t [ABORT_SLOTS-1:0] abort_slots;
+
+`ifdef TN_FV_ABORT_IDLE
+  assign abort_slots = '0;
+`else
+  assign abort_slots = abort_slots_i;
+`endif
 
   tn_fv_const #($bits(cc_t) + $bits(slot_cfg_t)) u_const_cfg (
       .clk_i  (clk_i),
@@ -137,7 +148,7 @@ module tn_cmd_fv
       .cpl_o            (cpl),
       .cpl_note_valid_o (cpl_note_valid),
       .cpl_note_seq_o   (cpl_note_seq),
-      .abort_slots_i    ('0),
+      .abort_slots_i    (abort_slots),
       .abort_hit_valid_o(abort_hit_valid),
       .abort_hit_o      (abort_hit),
       .held_count_o     (held_count),
@@ -190,6 +201,37 @@ module tn_cmd_fv
       .cpl_valid_i (cpl_valid),
       .cpl_ready_i (cpl_ready_i),
       .cpl_i       (cpl)
+  );
+
+  // Abort hits and cancel-one ours, the slot rules of tn_ctl assumed
+  tn_abort_chk #(
+      .CTL_OWN(1'b0),
+      .CMD_OWN(1'b1),
+      .TARGET (1'b0)
+  ) u_abort (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clr_i         (clr_i),
+      .sqe_valid_i   (sqe_valid_i),
+      .sqe_ready_i   (sqe_ready),
+      .sqe_i         (sqe_i),
+      .cpl_valid_i   (cpl_valid),
+      .cpl_ready_i   (cpl_ready_i),
+      .cpl_i         (cpl),
+      .slots_i       (abort_slots),
+      .hit_valid_i   (abort_hit_valid),
+      .hit_i         (abort_hit),
+      .prp_valid_i   (prp_valid),
+      .prp_ready_i   (prp_ready_i),
+      .prp_i         (prp),
+      .dmac_valid_i  (dmac_valid),
+      .dmac_ready_i  (dmac_ready_i),
+      .dmac_i        (dmac),
+      .desc_valid_i  (be_desc_valid),
+      .desc_i        (be_desc),
+      .cancel_valid_i(cancel_valid),
+      .cancel_ready_i(cancel_ready_i),
+      .cancel_i      (cancel)
   );
 
   // Senders hold valid and payload until taken
@@ -427,6 +469,46 @@ module tn_cmd_fv
     end
   end
 
+`ifdef TN_FV_HIT_TARGET
+  // The command of a hit, taken from the stage that sent it, must be one the
+  // slot counts, with its SQID and CID. This names the command that the
+  // checker's HitForCounted searches for, which spares the solver the search.
+  tag_t hit_tag;
+
+  assign hit_tag = u_cmd.disp_hit_valid ? u_cmd.u_disp.job_i.tag
+      : (u_cmd.direct_hit_valid ? u_cmd.u_direct.head.tag : u_cmd.u_dec.s4_q.tag);
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && !clr_i) begin
+      HitNamesItsCommand : assert (!abort_hit_valid || u_abort.hit_tags[TIDX_W'(hit_tag)]);
+    end
+  end
+`endif
+
+  // Fetch sequence numbers count SQEs from the clear, as tn_sqf gives them
+  seq_t seq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_q <= '0;
+    end else if (clr_i) begin
+      seq_q <= '0;
+    end else if (sqe_valid_i && sqe_ready) begin
+      seq_q <= seq_q + 1'b1;
+    end
+  end
+
+  // A host gives no two I/O commands in flight on one SQ the same CID
+  logic cid_free;
+
+  always_comb begin
+    cid_free = 1'b1;
+    for (int unsigned t = 0; t < NUM_TAGS; t++) begin
+      cid_free &= !(u_abort.out_q[t] && u_abort.sqid_q[t] == sqe_i.sqid
+          && u_abort.cid_q[t] == sqe_i.sqe[31:16]);
+    end
+  end
+
   // Completion sources reached, for the cover run
   logic qop_done_q, fw_done_q;
 
@@ -441,12 +523,24 @@ module tn_cmd_fv
     end
   end
 
+`ifdef TN_FV_ABORT_COVER
+  // Abort outcomes: a hit at decode, one that owes a cancel-one, and a slot
+  // that closes without a hit although its target was in flight
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && !clr_i) begin
+      CoverHitAtDecode : cover (u_cmd.dec_hit_valid && u_cmd.dec_hit_ready);
+      CoverCancelTaken : cover (cancel_valid && cancel_ready_i);
+      CoverMiss : cover ((u_abort.fall & ~u_abort.answered_q & u_abort.target_q) != '0);
+    end
+  end
+`else
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       CoverQueueCreated : cover (cpl_valid && cpl_ready_i && qop_done_q);
       CoverFirmwareDone : cover (cpl_valid && cpl_ready_i && fw_done_q);
     end
   end
+`endif
 
   // Reset in the first cycle only
   tn_fv_reset u_reset (
@@ -458,6 +552,16 @@ module tn_cmd_fv
     if (rst_ni) begin
       assume (32'(slot_cfg_i.count) <= NUM_SLOTS && slot_cfg_i.count != '0);
       assume (!sqe_valid_i || 32'(sqe_i.sqid) < NUM_Q);
+`ifndef TN_FV_ABORT_IDLE
+      assume (!sqe_valid_i || (sqe_i.seq == seq_q && (sqe_i.sqid == '0 || cid_free)));
+
+      // CIDs below 4 keep the Abort compares small and still give every I/O
+      // tag its own SQID and CID, and slots name only the queues there are
+      assume (!sqe_valid_i || sqe_i.sqe[31:16] < 16'd4);
+      for (int unsigned s = 0; s < ABORT_SLOTS; s++) begin
+        assume (32'(abort_slots[s].sqid) < NUM_Q && abort_slots[s].cid < 16'd4);
+      end
+`endif
 
       assume (!prp_ready_i || prp_cnt_q < 2'(PRP_OPEN));
       assume (!prpc_valid_i || prp_cnt_q != '0);

@@ -196,7 +196,7 @@ tn_cmd on this release's RTL and constraints.
 | `collide_msix_head` reaches the tn_irq cover point RequestWithdrawn through the timing of a read's data bursts against a CQE. | A change of tn_dma or buffer timing can move that window. `make coverage` then fails on the cover point instead of passing. |
 | With coalescing on, the reference model does not judge a vector that is masked, or has a pending bit or a release owed, when a controller reset or FLR begins, until a whole timer has passed after it can signal again following the clear. | Its messages are then checked by the environment's scoreboard rules only. The specification gives no bound from a CQE or an unmask to its message, so the model holds an immediate message and a release to 130 cycles plus the port wait, and a message lost at a controller reset or FLR is judged only at settle points before and after the reset. |
 | While the buffer write channel is held, a Read or Dataset Management command fetched behind a write still waits for the channel to move. Flush and Write Zeroes pass the stalled write on their own path (`dispatch_under_write_hold`). | PRP records of all data commands come from tn_prp in one order, so the chunk sequencer takes data commands in order, and the write chunks ahead wait for tn_dma, whose chunk table stays full while buffer writes are held. |
-| Most cross-unit invariants are proved by bounded checks. The MSI-X-after-CQE rule of tn_irq, the reserve bound, the host write order of tn_hif and the tag rules of tn_sqf hold at every depth, the last with at most four fetches open. | The tag-life argument joins the complete tn_sqf proof with tn_cmd, tn_cq and tn_qtab proofs of depth 10 to 16 and holds to 10 cycles, which does not reach a back-end completion or a data move. Another attempt at complete proofs of those three did not close: k-induction over tn_cq stage invariants on its steady path, and PDR on the other two. The tn_cmd harness ties the Abort slots to idle, so no proof covers the Abort and cancel-one paths, and the tn_sqf harness holds every grant until it is taken, although tn_arb may now withdraw one. Formal proofs (Depths) gives each depth, what it covers and the attempts. |
+| Most cross-unit invariants are proved by bounded checks. The MSI-X-after-CQE rule of tn_irq, the reserve bound, the host write order of tn_hif and the tag rules of tn_sqf hold at every depth, the last with at most four fetches open. | The tag-life argument joins the complete tn_sqf proof with tn_cmd, tn_cq and tn_qtab proofs of depth 10 to 16 and holds to 10 cycles, which does not reach a back-end completion or a data move. Another attempt at complete proofs of those three did not close: k-induction over tn_cq stage invariants on its steady path, and PDR on the other two. The Abort rules are proved with the slots free only to depth 10 (`cmd_abort`), which reaches hits at decode and slots that close without a hit but not a hit of the sequencer, so the cancel-one rules and the slot rules of tn_ctl rest on simulation (the Abort checker is bound into every top-level test), and the tag-life task of tn_cmd keeps the slots idle to keep its depth of 16. The tn_sqf harness now lets a grant that was not taken drop, as tn_arb may. Formal proofs (Depths) gives each depth, what it covers and the attempts. |
 | A CQE's SQHD covering its own entry rests on a pipeline margin of one cycle. | The fetch-done reaches the queue table two cycles after the last beat and tn_cq reads the head at least two cycles after it takes the completion. A checker bound into every top-level test asserts the rule. |
 | One CQ drains one parked entry per pipeline round trip (about 7 cycles). | Drain rate only. Drain-ready CQs take turns. |
 | Entries reserved but not yet read when fetch stops (shutdown, reset) are dropped. | They are recovered only by the next controller clear. |

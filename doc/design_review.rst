@@ -470,3 +470,79 @@ before the fix unless the row says otherwise.
        keeps the bound on late MSI-X messages under a mask.
      - ``peers_host_aw_waits_w``, unit ``hif/aw_waits_w``, formal
        ``hif_wr_order`` (``WWithItsAw``), ``msix_mask_queued``
+
+Unit reviews before layout
+--------------------------
+
+Before the last units were laid out, tn_sqf, tn_hif and tn_dma were read
+again against the interface specification, and the proof harnesses and the
+reference model were widened where the known issues said they fell short.
+Each row below names the test that fails on the RTL before the fix, unless
+the row says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 10 30 14
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - UR-1
+     - A read is granted and waits in the AR buffer with ARREADY low, and
+       the host sends an R beat on its ID. tn_hif counted reads from their
+       grant, so the beat went to the client as data of that read, and a
+       write completed with Data Transfer Error (status 004h).
+     - corruption (host fault)
+     - A read counts as outstanding from the edge after its AR handshake.
+       tn_hif keeps a 2-bit count per ID of reads whose AR was taken, and a
+       flag marks a beat taken at the same edge as its AR.
+     - ``stray_before_ar``, unit ``hif/ar_stray``
+   * - UR-2
+     - The instance is quiesced (Q_STOPPED) and the host sends a stray R
+       beat. RREADY stays high, but the R input register of tn_hif runs on
+       the stopped clock, so the beat was taken and never reported. A stray
+       B was already reported.
+     - lesser (host fault unseen)
+     - The stray event also follows an R handshake while the unit RAMs are
+       in retention, which is when the unit clocks are closed. Nothing wakes
+       the instance for it.
+     - ``qchan_stray_stopped``, unit ``hif/stop_stray``
+   * - UR-3
+     - Unwritten entries of the tn_sqf fetch table and read FIFO (SQ ID,
+       counts, entry index) fed the adders of the tag-available counts and
+       other reset control flops behind a select. The same shape once made
+       the gate-level reset check fail in tn_dma_c2h.
+     - lesser (netlist reset check)
+     - Every field of tn_sqf storage that reaches control state has a reset
+       (404 more reset flops, 20,429 cells against 20,633), and the entry
+       count also holds the reserved tags, so the second count went.
+     - ``synth-sqf`` and a structural query of the elaborated unit (no flop
+       without reset feeds a reset flop), sqf unit suite and formal tasks.
+       No RTL test can fail before the fix, because the simulator is
+       two-state.
+   * - UR-4
+     - Host-to-buffer moves at a PRP1 offset of 4 with the host
+       interleaving the R beats of different reads ran at 0.508 host beats
+       a cycle, because the slot writer kept one carry and flushed it at a
+       beat of another read.
+     - performance
+     - One carry per read tracker in a 64 x 256-bit register file, with a
+       bypass for back-to-back beats of one read. The rate is now 0.94 at
+       offsets 4, 12, 20 and 28, which is the buffer W channel's limit.
+     - unit ``dma/h2c_rate_offset``, ``dma/h2c_pair``,
+       ``dma/h2c_pair_error``, ``dma/h2c_last_carry``
+   * - UR-5
+     - The retention checks of tn_hif (``IdleInRetention``) and tn_irq
+       (``NoMessageWhileRamRetained``) were sampled on the unit's gated
+       clock, which is closed in every cycle where the unit RAMs are in
+       retention, so neither could ever fire.
+     - false check (no effect on the netlist)
+     - The checks moved to tn_top on the root clock and read unit ports
+       only: every unit idle and not busy in retention (tn_irq may stay
+       busy after an MSI-X pin moved, which is its wake path), no clear, no
+       register access, doorbell or CQE event into a stopped unit. The
+       tn_irq netlist from ``synth-irq`` is byte-identical before and after.
+     - ``qchan_wake_latency`` with forced faults in a scratch copy,
+       ``review_flr_wake`` (the MSI-X case)

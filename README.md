@@ -193,7 +193,6 @@ tn_cmd on this release's RTL and constraints.
 | A queued MSI-X message dropped because its vector was masked, followed by a CQE on the same vector after the unmask, can give one extra message for that vector. | The drop sets the PBA bit and the release after the unmask sends one message as well as the new CQE's. A message is never lost, and the host finds the CQ entries either way. |
 | The SQE window (MB_SEL) shows the stored SQE of any tag, also one left from before a reset. | Only firmware reads the window, and the command context RAM is not cleared by a reset. Transfers and completions for such a tag are refused. |
 | A firmware transfer request can wait more than 64,000 cycles behind I/O data moves on a slow host (`mbox_misuse_mix` seeds 50 and 52, outside the suite). | Firmware transfers share the data mover with I/O, and the specification gives no bound for them. |
-| `collide_msix_head` reaches the tn_irq cover point RequestWithdrawn through the timing of a read's data bursts against a CQE. | A change of tn_dma or buffer timing can move that window. `make coverage` then fails on the cover point instead of passing. |
 | With coalescing on, the reference model does not judge a vector that is masked, or has a pending bit or a release owed, when a controller reset or FLR begins, until a whole timer has passed after it can signal again following the clear. | Its messages are then checked by the environment's scoreboard rules only. The specification gives no bound from a CQE or an unmask to its message, so the model holds an immediate message and a release to 130 cycles plus the port wait, and a message lost at a controller reset or FLR is judged only at settle points before and after the reset. |
 | While the buffer write channel is held, a Read or Dataset Management command fetched behind a write still waits for the channel to move. Flush and Write Zeroes pass the stalled write on their own path (`dispatch_under_write_hold`). | PRP records of all data commands come from tn_prp in one order, so the chunk sequencer takes data commands in order, and the write chunks ahead wait for tn_dma, whose chunk table stays full while buffer writes are held. |
 | Most cross-unit invariants are proved by bounded checks. The MSI-X-after-CQE rule of tn_irq, the reserve bound, the host write order of tn_hif and the tag rules of tn_sqf hold at every depth, the last with at most four fetches open. | The tag-life argument joins the complete tn_sqf proof with tn_cmd, tn_cq and tn_qtab proofs of depth 10 to 16 and holds to 10 cycles, which does not reach a back-end completion or a data move. Another attempt at complete proofs of those three did not close: k-induction over tn_cq stage invariants on its steady path, and PDR on the other two. The Abort rules are proved with the slots free only to depth 10 (`cmd_abort`), which reaches hits at decode and slots that close without a hit but not a hit of the sequencer, so the cancel-one rules and the slot rules of tn_ctl rest on simulation (the Abort checker is bound into every top-level test), and the tag-life task of tn_cmd keeps the slots idle to keep its depth of 16. The tn_sqf harness now lets a grant that was not taken drop, as tn_arb may. Formal proofs (Depths) gives each depth, what it covers and the attempts. |

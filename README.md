@@ -143,7 +143,7 @@ uniform from 200 to 1,000 cycles in every top-level test.
 | RTL line and branch coverage | 98.9%, 98.4% | 90% of lines and branches | `coverage` |
 | cover points hit | 43 of 43 | all | `coverage` |
 | worst setup slack, slow corner, before placement | +176.1 ps, no failing endpoint | 0 | `synth` |
-| cells, area (macros included) | 325,796, 98,370 um2 | | `synth` |
+| cells, area (macros included) | 328,051, 99,545 um2 | | `synth` |
 | control outputs unknown after reset from X | 0 of 200 cycles, and no flop with reset or clock gate enable unknown | 0 | `synth` (gl_reset_check) |
 | gate-level Write and Read with CQEs and MSI-X | pass, 868 cycles | pass | `gl_test` |
 | mutants killed or proved equivalent | 30 of 30 (26 killed, 4 proved), none waived | 30, at most two waived | `mutants` |

@@ -81,3 +81,11 @@ export MACRO_PLACE_HALO = 2 2
 # tn_prp is repaired with 20 ps.
 HOLD_MARGIN_UNITS = prp
 export HOLD_SLACK_MARGIN ?= $(if $(filter $(TN_UNIT),$(HOLD_MARGIN_UNITS)),20,5)
+
+# In tn_sqf one of the dummy loads that CTS adds to balance its tree could not
+# be legally placed (DPL-0036 in the detailed placement after CTS), so the
+# tree of tn_sqf is built without dummy loads.
+CTS_NO_DUMMY_UNITS = sqf
+ifneq ($(filter $(TN_UNIT),$(CTS_NO_DUMMY_UNITS)),)
+  export CTS_ARGS ?= -sink_clustering_enable -repair_clock_nets -dont_use_dummy_load
+endif

@@ -1076,7 +1076,13 @@ class Ref {
         for (uint64_t l = c.slba(); l <= c.slba() + c.nlb(); l++) mark_unknown(c.dw[1] - 1, l);
       return;
     }
-    if (c.status != ST_OK) return;
+    if (c.status != ST_OK) {
+      // A write allowed any status can fail after some of its chunks were
+      // written, as an abrupt shutdown does to one that loses its host reads
+      if (c.any_status && c.dw[1] >= 1 && c.dw[1] <= 32 && (opc == 0x01 || opc == 0x08))
+        for (uint64_t l = c.slba(); l <= c.slba() + c.nlb(); l++) mark_unknown(c.dw[1] - 1, l);
+      return;
+    }
     if (opc == 0x01) {
       const NsCfg& n = ns[c.dw[1] - 1];
       for (size_t i = 0; i < c.len; i++) block(c.dw[1] - 1, c.slba() + i / n.bs())[i % n.bs()] = c.wdata[i];

@@ -498,7 +498,10 @@ the row says otherwise.
      - A read counts as outstanding from the edge after its AR handshake.
        tn_hif keeps a 2-bit count per ID of reads whose AR was taken, and a
        flag marks a beat taken at the same edge as its AR.
-     - ``stray_before_ar``, unit ``hif/ar_stray``
+     - ``stray_before_ar``, unit ``hif/ar_stray``, ``errmix_stray_beats``
+       seed 1023 (a stray R on a free ID the cycle before an SQE read took
+       that ID, found by a seed sweep, which fails on the RTL before the
+       fix)
    * - UR-2
      - The instance is quiesced (Q_STOPPED) and the host sends a stray R
        beat. RREADY stays high, but the R input register of tn_hif runs on

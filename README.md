@@ -192,7 +192,7 @@ tn_cmd on this release's RTL and constraints.
 | In tn_irq_coal and tn_cmd_mbox, control state is still computed from storage without a reset, behind a select. Some inputs of tn_sqf (the reserve reply of tn_qtab, the read beats of tn_hif, the tag releases of tn_cq) also come from storage without a reset in those units. | `gl_reset_check` finds every control output and every flop with reset known after reset on this release's netlist, but another synthesis may merge a select into the logic behind it. tn_sqf now resets every field of its own storage that reaches its control state (404 more reset flops). Synthesis and layout (Control state from unwritten storage) lists each case. |
 | A queued MSI-X message dropped because its vector was masked, followed by a CQE on the same vector after the unmask, can give one extra message for that vector. | The drop sets the PBA bit and the release after the unmask sends one message as well as the new CQE's. A message is never lost, and the host finds the CQ entries either way. |
 | The SQE window (MB_SEL) shows the stored SQE of any tag, also one left from before a reset. | Only firmware reads the window, and the command context RAM is not cleared by a reset. Transfers and completions for such a tag are refused. |
-| A firmware transfer request can wait more than 64,000 cycles behind I/O data moves on a slow host (`mbox_misuse_mix` seeds 50 and 52, outside the suite). | Firmware transfers share the data mover with I/O, and the specification gives no bound for them. |
+| A firmware transfer request can wait more than 64,000 cycles behind I/O data moves on a slow host (`mbox_misuse_mix` seeds 50 and 52, outside the suite; seed 1050 shows the same symptom and was not examined). | Firmware transfers share the data mover with I/O, and the specification gives no bound for them. |
 | With coalescing on, the reference model does not judge a vector that is masked, or has a pending bit or a release owed, when a controller reset or FLR begins, until a whole timer has passed after it can signal again following the clear. | Its messages are then checked by the environment's scoreboard rules only. The specification gives no bound from a CQE or an unmask to its message, so the model holds an immediate message and a release to 130 cycles plus the port wait, and a message lost at a controller reset or FLR is judged only at settle points before and after the reset. |
 | While the buffer write channel is held, a Read or Dataset Management command fetched behind a write still waits for the channel to move. Flush and Write Zeroes pass the stalled write on their own path (`dispatch_under_write_hold`). | PRP records of all data commands come from tn_prp in one order, so the chunk sequencer takes data commands in order, and the write chunks ahead wait for tn_dma, whose chunk table stays full while buffer writes are held. |
 | Most cross-unit invariants are proved by bounded checks. The MSI-X-after-CQE rule of tn_irq, the reserve bound, the host write order of tn_hif and the tag rules of tn_sqf hold at every depth, the last with at most four fetches open. | The tag-life argument joins the complete tn_sqf proof with tn_cmd, tn_cq and tn_qtab proofs of depth 10 to 16 and holds to 10 cycles, which does not reach a back-end completion or a data move. Another attempt at complete proofs of those three did not close: k-induction over tn_cq stage invariants on its steady path, and PDR on the other two. The Abort rules are proved with the slots free only to depth 10 (`cmd_abort`), which reaches hits at decode and slots that close without a hit but not a hit of the sequencer, so the cancel-one rules and the slot rules of tn_ctl rest on simulation (the Abort checker is bound into every top-level test), and the tag-life task of tn_cmd keeps the slots idle to keep its depth of 16. The tn_sqf harness now lets a grant that was not taken drop, as tn_arb may. Formal proofs (Depths) gives each depth, what it covers and the attempts. |
@@ -208,5 +208,7 @@ tn_cmd on this release's RTL and constraints.
 | Under weighted round robin the shares follow the weights over many rounds, not within each round. | Entries that tn_sqf could not reserve go back to their class as a refund, and a refund that arrives after the credits were reloaded counts in the next round. A refund to a class with nothing pending is lost at the reload. |
 | The reset-matrix queue-delete tests (`reset_matrix_qdelete_*`) never issue a CQE of the deleted SQ after the OUTSTANDING read that returned 0, so their order check judges nothing. | `collide_delete_outstanding` does on every seed (6 to 8 CQEs judged per run), and its last CQE came at the fourth AW handshake after the read, the bound itself. |
 | The unit testbenches of tn_arb, tn_dma, tn_irq and tn_sqf were written together with this release's fixes of those units, after reading their RTL. | The top-level tests at the limits, of faults in combination, of the port rules and of MSI-X against resets were written from the interface specification alone, without reading the RTL. review_desc_waits_rsp and be_desc_over_tags came from a read of the RTL. |
-| `mix_random` seed 7, which is not in the suite, stops with "vector 3 has more than 4096 states". | The reference model keeps every coalescing state the specification allows for a vector and gives up past 4,096 of them. The model before this release stops on that seed in the same way. |
+| `mix_random` seeds 7 and 1012 and `mix_random_x3` seeds 1012 and 1018, which are not in the suite, stop with "vector N has more than 4096 states". | The reference model keeps every coalescing state the specification allows for a vector and gives up past 4,096 of them. With the host write port busy in every cycle, the model extends each deadline by the busy cycles, so no state is ever overdue and the count keeps growing. The specification bounds a message only "plus any wait for the host write port". The model before this release stops on seed 7 in the same way. |
 | The specification bounds the host write queue at four writes but does not give its admission rule, and with AWREADY held the queue was seen to take fewer (a third CQE is refused behind two CQEs, a CQE behind two data bursts). | No test can build a full queue from the ports, so `msix_mask_withdraw` builds the wait for the host write queue from two queued releases, which the specification's limit of two waiting messages covers. |
+| At about one seed in fifty (seed 1044 of a sweep from 1000 to 1050), every top-level test fails in its first cycle, because ready and valid outputs are high for one cycle while `rst_ni` is low. | The testbench starts every flop at a random value. When the reset synchronizer's output starts at 0, lowering `rst_ni` gives it no falling edge, and the two-state simulator then resets a unit's flops only at the unit's first clock edge. A level-sensitive reset, as in silicon, holds them from the start. The suite seeds do not hit it. Verilator's `--x-initial-edge` would give the initial edge, and has not yet been tried on the suite. |
+| `dv/known_issues.txt` excuses a test by name, so listing one failing seed excuses every seed of that test. | The list is empty at present. |

@@ -97,10 +97,13 @@ each, side by side) on an 8-core machine that two layouts and other builds
 were loading, on an earlier tree with 20 formal tasks. CPU time is the figure to go by there, and the same work varied by
 up to a third with the load. The wall times per stage are estimates for an
 idle 8-core machine, from the CPU time and each stage's longest serial
-step. The last row is one measured `.ci/run` of this release's tree (only
-documents changed after it), with the default `JOBS` of 8, an empty HOME
-and `CI=true`, beside two layouts, a gate-level simulation and a mutant
-run.
+step. The last row is one measured `.ci/run` of this release's RTL, with
+the default `JOBS` of 8, an empty HOME and `CI=true`, beside two layouts
+and the test and proof runs of other work, so its wall time is past the
+half-hour aim and its CPU time was not taken. After it, two seeds were
+added to the suite and the reference model learned that a write failed
+under "any status" may have written some of its blocks, and the whole
+top-level suite passed again on its own (461 runs).
 
 | stage | make target | CPU minutes | wall minutes on 8 cores |
 | --- | --- | --- | --- |
@@ -110,7 +113,7 @@ run.
 | unit and top-level suites, run once in the coverage build | `coverage`, `test` | 24.2 | 5 |
 | mutants, 26 runs and 4 proofs | `mutants` | 13.9 | 3 |
 | whole CI run, estimate from the rows above | `lint elab formal coverage mutants test` | 51 | 12 |
-| whole CI run, measured, 23 formal tasks, 140 unit and 445 top-level runs | `bash .ci/run` | 108.4 | 27.1 (loaded machine) |
+| whole CI run, measured, 25 formal tasks, 149 unit and 459 top-level runs | `bash .ci/run` | not measured | 39.9 (loaded machine) |
 
 When `coverage` and `test` are both goals, as in CI, the pass or fail of
 every test comes from the coverage-instrumented build. `make test` alone
@@ -139,9 +142,9 @@ uniform from 200 to 1,000 cycles in every top-level test.
 | back-end response to CQE write | 10 cycles | within 16 cycles | `test` (cpl_latency) |
 | fetch, PRP, DMA clock enables at 20,000 4 KiB reads/s on one queue | 0.07%, 0.04%, 0.72% of cycles | at most 2% of cycles | `test` (low_rate_power) |
 | doorbell to a quiesced instance to SQE read | 22 cycles | within 48 cycles | `test` (qchan_wake_latency) |
-| SymbiYosys tasks at 4 queues and 16 tags | 23 of 23 pass: 6 proofs for every depth, 7 bounded at 8 to 16 cycles, 10 covers | the first three invariants proved | `formal` |
-| RTL line and branch coverage | 98.9%, 98.4% | 90% of lines and branches | `coverage` |
-| cover points hit | 43 of 43 | all | `coverage` |
+| SymbiYosys tasks at 4 queues and 16 tags | 25 of 25 pass: 6 proofs for every depth, 8 bounded at 8 to 16 cycles, 11 covers | the first three invariants proved | `formal` |
+| RTL line and branch coverage | 98.9%, 98.5% | 90% of lines and branches | `coverage` |
+| cover points hit | 47 of 47 | all | `coverage` |
 | worst setup slack, slow corner, before placement | +176.1 ps, no failing endpoint | 0 | `synth` |
 | cells, area (macros included) | 328,051, 99,545 um2 | | `synth` |
 | control outputs unknown after reset from X | 0 of 200 cycles, and no flop with reset or clock gate enable unknown | 0 | `synth` (gl_reset_check) |

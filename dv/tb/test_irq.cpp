@@ -367,6 +367,17 @@ TB_TEST(reset_coal_timer) {
 
 namespace tb {
 
+// Distinct vectors drawn from a pool that spans several PBA words
+static std::vector<unsigned> pick_vectors(size_t count) {
+  const unsigned pool[] = {1, 2, 31, 32, 77, 128};
+  std::vector<unsigned> vectors;
+  while (vectors.size() < count) {
+    unsigned v = pool[urand(0, std::size(pool) - 1)];
+    if (std::find(vectors.begin(), vectors.end(), v) == vectors.end()) vectors.push_back(v);
+  }
+  return vectors;
+}
+
 // Random coalescing settings on queue pairs that share a few vectors, under
 // random host latency and AW back-pressure, with every CQE and message
 // judged by the reference model's coalescing rules
@@ -380,12 +391,7 @@ TB_TEST(coal_exact_random) {
   if (!co_await env.enable()) co_return;
 
   // Five pairs on three vectors, one CQ at times without IEN
-  const unsigned pool[] = {1, 2, 31, 32, 77, 128};
-  std::vector<unsigned> vectors;
-  while (vectors.size() < 3) {
-    unsigned v = pool[urand(0, std::size(pool) - 1)];
-    if (std::find(vectors.begin(), vectors.end(), v) == vectors.end()) vectors.push_back(v);
-  }
+  const std::vector<unsigned> vectors = pick_vectors(3);
   for (unsigned v : vectors) co_await env.setup_msix(v);
   const unsigned queues = 5;
   for (unsigned q = 1; q <= queues; q++) {
@@ -616,12 +622,7 @@ TB_TEST(coal_mask_random) {
   if (!co_await env.enable()) co_return;
 
   // Six pairs, two on each vector
-  const unsigned pool[] = {1, 2, 31, 32, 77, 128};
-  std::vector<unsigned> vectors;
-  while (vectors.size() < 3) {
-    unsigned v = pool[urand(0, std::size(pool) - 1)];
-    if (std::find(vectors.begin(), vectors.end(), v) == vectors.end()) vectors.push_back(v);
-  }
+  const std::vector<unsigned> vectors = pick_vectors(3);
   for (unsigned v : vectors) co_await env.setup_msix(v);
   const unsigned queues = 6;
   for (unsigned q = 1; q <= queues; q++) {

@@ -48,7 +48,7 @@ sta:
 # The whole block is several times the 40,000 cells that the flow routes in
 # about an hour, so each unit is laid out alone from the same configuration
 # and SDC. Paths between units are timed by synth.
-UNITS ?= regs ctl pwr qtab arb sqf $(CMD_PARTS) prp dma hif cq irq
+UNITS ?= regs ctl pwr qtab arb sqf $(CMD_PARTS) prp $(DMA_PARTS) $(HIF_PARTS) cq irq
 
 # tn_qtab keeps 58,000 cells at full size, most of them per-queue state, and
 # tn_cmd 71,000, most of them in the per-tag and per-queue state around its
@@ -57,14 +57,31 @@ UNITS ?= regs ctl pwr qtab arb sqf $(CMD_PARTS) prp dma hif cq irq
 SMALL_UNITS ?= qtab cmd
 
 # Even so, tn_cmd needs more memory and time than one layout may take beside
-# another, so pnr lays it out in parts from the same configuration and SDC.
-# Every instance in CMD_CUT is laid out alone (cmd_mbox is tn_cmd_mbox), and
-# cmd_core is tn_cmd without them. pnr-cmd still lays out the whole unit.
+# another, and so do tn_hif and tn_dma at about 52,000 cells each, so pnr lays
+# them out in parts from the same configuration and SDC. Every instance in a
+# unit's cut list is laid out alone (cmd_mbox is u_mbox, a tn_cmd_mbox), and
+# the core part is the unit without them. pnr-cmd, pnr-hif and pnr-dma still
+# lay out the whole unit.
 CMD_CUT ?= dec mbox prep
-CMD_PARTS = $(addprefix cmd_,$(CMD_CUT)) cmd_core
+HIF_CUT ?= wr rbuf
+DMA_CUT ?= h2c c2h
+CUT_cmd = $(CMD_CUT)
+CUT_hif = $(HIF_CUT)
+CUT_dma = $(DMA_CUT)
+
+# The read buffer of tn_dma sits inside tn_hif_rd and holds 40 of the 55
+# register files of tn_hif, so it is cut from there.
+INSTANCE_hif_rbuf = u_rd/g_buf[2].u_rbuf
 
 unit_of = $(firstword $(subst _, ,$(1)))
-layout_args = $(if $(findstring _,$(1)),TN_PART=$(1) TN_CUT="$(addprefix u_,$(CMD_CUT))",TN_UNIT=$(1)) \
+parts_of = $(addprefix $(1)_,$(CUT_$(1))) $(1)_core
+instance_of = $(or $(INSTANCE_$(1)),u_$(patsubst $(call unit_of,$(1))_%,%,$(1)))
+cut_of = $(foreach part,$(CUT_$(call unit_of,$(1))),$(call instance_of,$(call unit_of,$(1))_$(part)))
+CMD_PARTS = $(call parts_of,cmd)
+HIF_PARTS = $(call parts_of,hif)
+DMA_PARTS = $(call parts_of,dma)
+
+layout_args = $(if $(findstring _,$(1)),TN_PART=$(1) TN_CUT="$(call cut_of,$(1))",TN_UNIT=$(1)) \
   $(if $(filter $(call unit_of,$(1)),$(SMALL_UNITS)),TN_SMALL=1)
 
 pnr: $(addprefix pnr-,$(UNITS))
@@ -75,6 +92,13 @@ pnr-%:
 	$(ORFS) $(call layout_args,$*) finish
 	$(ORFS) $(call layout_args,$*) run RUN_SCRIPT=$(SYN_DIR)/pnr_corners.tcl RUN_LOG_NAME_STEM=7_corners > /dev/null
 	set -o pipefail; $(SYN_DIR)/pnr_summary.sh $* $(BUILD)/logs/asap7/tn_$*/base | tee $(BUILD)/pnr-$*.txt
+
+# Floorplan and pin placement of one unit or part, to check its die and
+# pin slots before a layout
+floorplan-%:
+	mkdir -p $(BUILD)
+	$(ORFS) $(call layout_args,$*) floorplan
+	$(ORFS) $(call layout_args,$*) $(BUILD)/results/asap7/tn_$*/base/3_2_place_iop.odb
 
 # Gate-level simulations of the synthesized netlist, in Icarus
 # gl_reset_check releases reset from unknown state, and gl_test takes one

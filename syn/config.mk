@@ -18,13 +18,20 @@ TN_SMALL ?=
 
 # TN_PART names one part of a unit that is laid out in parts. cmd_mbox is
 # the submodule tn_cmd_mbox alone, and cmd_core is tn_cmd without the
-# instances listed in TN_CUT.
+# instances listed in TN_CUT. An instance below the top is given by its path
+# (u_rd/g_buf[2].u_rbuf).
 TN_PART ?=
 TN_CUT ?=
 ifneq ($(TN_PART),)
   TN_UNIT := $(firstword $(subst _, ,$(TN_PART)))
   PART_TOP = $(if $(filter %_core,$(TN_PART)),tn_$(TN_UNIT),tn_$(TN_PART))
   export DESIGN_NICKNAME = tn_$(TN_PART)
+endif
+# hif_rbuf is the read buffer of tn_dma inside tn_hif_rd. Its instance sets
+# DEPTH to 64 reads of 16 beats, not the default of 64 beats, so the part
+# top gets the same value.
+ifeq ($(TN_PART),hif_rbuf)
+  export VERILOG_TOP_PARAMS = DEPTH 1024
 endif
 ifneq ($(filter %_core,$(TN_PART)),)
   export TN_CUT

@@ -10,16 +10,64 @@ proc selected { args } {
   return [tee -q -s result.string select -list {*}$args]
 }
 
+# Instances below the top
+# An instance inside a submodule is given by its path (u_rd/g_buf[2].u_rbuf).
+# We keep that instance whole, flatten the submodules around it into the top
+# and give it back its own name (u_rbuf), so it is cut like any other.
+# Brackets are wildcards in a selection, so its patterns match them with ?.
+proc pattern { name } {
+  return [string map {[ ? ] ?} $name]
+}
+
+set parents {}
+foreach path $cut {
+  set names [split $path /]
+  set module $top
+  foreach name [lrange $names 0 end-1] {
+    set modules [lsearch -all -inline -not [selected [pattern $module]/c:[pattern $name] %M] */*]
+    if { [llength $modules] != 1 } {
+      error "$top has no instance $path"
+    }
+    set module [lindex $modules 0]
+  }
+  set leaf [pattern $module]/c:[pattern [lindex $names end]]
+  if { [llength [selected $leaf]] != 1 } {
+    error "$top has no instance $path"
+  }
+  if { [llength $names] > 1 } {
+    setattr -set keep_hierarchy 1 $leaf
+    if { [lsearch -exact $parents [lindex $names 0]] < 0 } {
+      lappend parents [lindex $names 0]
+    }
+  }
+}
+
+foreach parent $parents {
+  flatten $top/c:[pattern $parent]
+}
+
+set instances {}
+foreach path $cut {
+  set names [split $path /]
+  set instance [lindex $names end]
+  if { [llength $names] > 1 } {
+    set instance [lindex [split $instance .] end]
+    if { [llength [selected $top/c:[pattern $instance]]] != 0 } {
+      error "$top already has an instance $instance"
+    }
+    yosys cd $top
+    yosys rename [join $names .] $instance
+    yosys cd ..
+  }
+  if { [llength [selected $top/c:[pattern $instance]]] != 1 } {
+    error "$top has no instance $path"
+  }
+  lappend instances $top/c:[pattern $instance]
+}
+
 # Cut
 # expose -evert removes each instance and turns its connections into ports
 # of the top, named <instance>__<port>.
-set instances {}
-foreach instance $cut {
-  if { [llength [selected $top/c:$instance]] != 1 } {
-    error "$top has no instance $instance"
-  }
-  lappend instances $top/c:$instance
-}
 opt_clean
 set cells_before [llength [selected $top/c:*]]
 expose -evert -sep __ {*}$instances

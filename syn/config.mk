@@ -29,9 +29,14 @@ ifneq ($(TN_PART),)
 endif
 # hif_rbuf is the read buffer of tn_dma inside tn_hif_rd. Its instance sets
 # DEPTH to 64 reads of 16 beats, not the default of 64 beats, so the part
-# top gets the same value.
+# top takes the value slang elaborates for that instance.
 ifeq ($(TN_PART),hif_rbuf)
-  export VERILOG_TOP_PARAMS = DEPTH 1024
+  RBUF_PARAMS := $(shell python3 $(SYN_DIR)/part_params.py tn_hif 'u_rd.g_buf[2].u_rbuf' DEPTH -- \
+    -D TN_ASAP7 --ignore-unknown-modules -F $(RTL_DIR)/lib/lib.f -F $(RTL_DIR)/hif/hif.f)
+  ifeq ($(RBUF_PARAMS),)
+    $(error the DEPTH of the tn_hif read buffer of tn_dma could not be read from the RTL)
+  endif
+  export VERILOG_TOP_PARAMS = $(RBUF_PARAMS)
 endif
 ifneq ($(filter %_core,$(TN_PART)),)
   export TN_CUT

@@ -274,6 +274,7 @@ class Env {
     };
     ref.coal.port_wait = [this](uint64_t from, uint64_t to) { return port_busy(from, to); };
     ref.coal.ready_through = [this](uint64_t from, uint64_t to) { return awready_through(from, to); };
+    ref.coal.horizon = [this] { return std::min(now, host.oldest_aw_waiting()); };
     ref.msix.on_block = [this](unsigned v, bool blocked, uint64_t at, bool side_band) {
       ref.coal.blocked(v, blocked, at, side_band);
     };
@@ -1834,10 +1835,12 @@ class Env {
     const CoalRef& c = ref.coal;
     auto margin = [](int64_t m) { return (long long)(m == INT64_MAX ? -1 : m); };
     std::printf("FIGURE coalescing model: %llu CQEs, %llu messages (%llu timer, %llu unjudged, %llu "
-                "after a reset), most states %llu, late by the stamp limit %llu\n",
+                "after a reset), most states %llu (%llu covered by another and dropped), late by the stamp limit "
+                "%llu\n",
                 (unsigned long long)c.cqes, (unsigned long long)c.messages, (unsigned long long)c.timer_messages,
                 (unsigned long long)c.loose_messages, (unsigned long long)c.optional_messages,
-                (unsigned long long)c.most_states, (unsigned long long)c.stamp_grants);
+                (unsigned long long)c.most_states, (unsigned long long)c.covered_states,
+                (unsigned long long)c.stamp_grants);
     std::printf("FIGURE coalescing under masks: %llu mask events, %llu unmasks, %llu late messages, %llu releases, "
                 "%llu PBA reads judged\n",
                 (unsigned long long)c.masks, (unsigned long long)c.unmasks, (unsigned long long)c.late_messages,

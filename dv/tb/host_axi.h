@@ -154,6 +154,7 @@ class HostAxi {
   }
   size_t writes_outstanding() const { return awq_.size() + bq_.size() + w_lead_open_; }
   size_t aw_waiting() const { return awq_.size(); }  // AW taken, W not yet complete
+  uint64_t oldest_aw_waiting() const { return awq_.empty() ? UINT64_MAX : awq_.front().aw_cycle; }
   bool idle() const { return reads_outstanding() == 0 && writes_outstanding() == 0 && !r_valid_; }
 
   void stop_reads_from(uint64_t cycle) {

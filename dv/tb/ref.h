@@ -553,11 +553,13 @@ class CoalRef {
   std::function<uint64_t(uint64_t from, uint64_t to)> port_wait;
   // Whether AWREADY was high in every cycle from one to the other
   std::function<bool(uint64_t from, uint64_t to)> ready_through;
+  // No message or overdue check still to come names a cycle before this
+  std::function<uint64_t()> horizon;
   static constexpr size_t MOST_STATES = 4096;
 
   // Figures
   uint64_t cqes = 0, messages = 0, loose_messages = 0, optional_messages = 0, timer_messages = 0;
-  uint64_t stamp_grants = 0, most_states = 1;
+  uint64_t stamp_grants = 0, most_states = 1, covered_states = 0;
   uint64_t masks = 0, unmasks = 0, late_messages = 0, release_messages = 0, pba_reads = 0;
   // Margins to the window edges, indexed by Kind
   int64_t least_early[3] = {INT64_MAX, INT64_MAX, INT64_MAX}, least_late[3] = {INT64_MAX, INT64_MAX, INT64_MAX};
@@ -1047,6 +1049,7 @@ class CoalRef {
              std::tie(b.count, b.first_lo, b.first_hi, b.optional, b.pending, b.owed);
     });
     next.erase(std::unique(next.begin(), next.end()), next.end());
+    drop_covered(next, horizon ? std::min(at, horizon()) : 0);
     most_states = std::max<uint64_t>(most_states, next.size());
     if (next.size() > MOST_STATES) {
       vec[v].states.assign(1, State{});
@@ -1059,6 +1062,53 @@ class CoalRef {
     }
     vec[v].states = std::move(next);
     return "";
+  }
+
+  // While the host write port stays busy no deadline passes, so a vector
+  // keeps one state for every way its CQEs may have split into messages.
+  // Most of them differ only in the windows of messages that are already
+  // due. We drop a state when another one with the same open timer, flags
+  // and kinds of owed messages allows each of its owed messages at least as
+  // long from cycle t0 on, because the other then accepts every message
+  // sequence it does and is never overdue first. Nothing later looks at an
+  // owed window before t0, and a timer window is compared only once it has
+  // ended before t0, so that no setting write can still move it.
+  bool covers(const Owed& a, const Owed& b, uint64_t t0) const {
+    if (a.kind != b.kind || a.late != b.late) return false;
+    if (a == b) return true;
+    if (a.kind == RELEASE) return false;
+    if (a.kind == TIMER)
+      for (const Owed& o : {a, b})
+        if (timer_end(o.first_lo, true).at + COAL_SKEW >= t0 || timer_end(o.first_hi, false).at + COAL_SKEW >= t0)
+          return false;
+    Window x = window(a), y = window(b);
+    auto waited = [&](const Window& w) { return t0 > w.from && port_wait ? port_wait(w.from, t0) : 0; };
+    // The stamp grant depends on the wait alone, so the wait must not be shorter
+    return x.lo <= std::max(y.lo, t0) && std::max(x.from, t0) <= std::max(y.from, t0) &&
+           x.base + waited(x) >= y.base + waited(y) && (!x.timer || waited(x) >= waited(y));
+  }
+  bool covers(const State& a, const State& b, uint64_t t0) const {
+    if (a.count != b.count || a.first_lo != b.first_lo || a.first_hi != b.first_hi || a.pending != b.pending ||
+        a.optional < b.optional || a.owed.size() != b.owed.size())
+      return false;
+    for (size_t i = 0; i < a.owed.size(); i++)
+      if (!covers(a.owed[i], b.owed[i], t0)) return false;
+    return true;
+  }
+  void drop_covered(std::vector<State>& next, uint64_t t0) {
+    if (!t0 || next.size() < 2) return;
+    std::vector<State> kept;
+    for (State& s : next) {
+      if (std::any_of(kept.begin(), kept.end(), [&](const State& k) { return covers(k, s, t0); })) {
+        covered_states++;
+        continue;
+      }
+      size_t before = kept.size();
+      std::erase_if(kept, [&](const State& k) { return covers(s, k, t0); });
+      covered_states += before - kept.size();
+      kept.push_back(std::move(s));
+    }
+    next = std::move(kept);
   }
 
   static const char* kind_name(const Owed& o) {

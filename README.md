@@ -223,7 +223,7 @@ and dma_c2h) on this release's RTL and constraints.
 | Under weighted round robin the shares follow the weights over many rounds, not within each round. | Entries that tn_sqf could not reserve go back to their class as a refund, and a refund that arrives after the credits were reloaded counts in the next round. A refund to a class with nothing pending is lost at the reload. |
 | The reset-matrix queue-delete tests (`reset_matrix_qdelete_*`) never issue a CQE of the deleted SQ after the OUTSTANDING read that returned 0, so their order check judges nothing. | `collide_delete_outstanding` does on every seed (6 to 8 CQEs judged per run), and its last CQE came at the fourth AW handshake after the read, the bound itself. |
 | The unit testbenches of tn_arb, tn_dma, tn_irq and tn_sqf, and the new unit tests of tn_hif, were written together with this release's fixes of those units, after reading their RTL. | The top-level tests at the limits, of faults in combination, of the port rules and of MSI-X against resets were written from the interface specification alone, without reading the RTL. review_desc_waits_rsp and be_desc_over_tags came from a read of the RTL. |
-| The coalescing model's state set per vector is bounded in practice, not by construction. | While the host write port is busy in every cycle no deadline passes. States that differ only in the windows of messages already due are merged (Top-level testbench, Coalescing model), but states that owe different numbers of messages are not, so a long enough busy stretch could still pass the model's limit of 4,096 states and fail the test with "vector N has more than 4096 states". The largest set in the suite is 1,455, in `mix_random` seed 7, which stopped at that limit before the merge. |
+| The coalescing model's state set per vector is bounded in practice, not by construction. | While the host write port is busy in every cycle no deadline passes. States that differ only in the windows of messages already due are merged (Top-level testbench, Coalescing model), but states that owe different numbers of messages are not, so a long enough busy stretch could still pass the model's limit of 4,096 states and fail the test with "vector N has more than 4096 states". The largest set in the suite (`make test`) is 1,455, in `mix_random` seed 7, which stopped at that limit before the merge. |
 | The specification bounds the host write queue at four writes but does not give its admission rule, and with AWREADY held the queue was seen to take fewer (a third CQE is refused behind two CQEs, a CQE behind two data bursts). | No test can build a full queue from the ports, so `msix_mask_withdraw` builds the wait for the host write queue from two queued releases, which the specification's limit of two waiting messages covers. |
 | At about one seed in fifty (seed 1044 of a sweep from 1000 to 1050), every top-level test fails in its first cycle, because ready and valid outputs are high for one cycle while `rst_ni` is low. | The testbench starts every flop at a random value. When the reset synchronizer's output starts at 0, lowering `rst_ni` gives it no falling edge, and the two-state simulator then resets a unit's flops only at the unit's first clock edge. A level-sensitive reset, as in silicon, holds them from the start. The suite seeds do not hit it. A probe build with Verilator's `--x-initial-edge`, which gives the initial edge, passes `smoke`, `collide_flr_clear`, `reset_assertions` and `db_latency` at seed 1044. The suite has not been run with it. |
 | `dv/known_issues.txt` excuses a test by name, so listing one failing seed excuses every seed of that test. | The list is empty at present. |

@@ -319,10 +319,8 @@ class Env {
     top->apb_psel_i = top->apb_penable_i = 0;
   }
 
-  // While rst_ni is low no port may take or offer a transfer. The check
-  // starts after the first clock edge, because the outputs are still at
-  // their random initial values in the cycle of the falling edge at time
-  // zero, unlike a falling edge later in the run.
+  // While rst_ni is low no port may take or offer a transfer, from the
+  // cycle of the time-zero reset onwards
   void check_reset_outputs() {
     Vtn_top* t = top;
     reset_cycles_checked++;
@@ -357,7 +355,7 @@ class Env {
     if (top->m_host_awready_i != awready_changes_.rbegin()->second) awready_changes_[now] = top->m_host_awready_i;
     // The side band counts from the cycle after the edge that samples it
     if (!in_reset) ref.msix.pins(top->msix_fmask_i, top->msix_en_i, now + 1);
-    if (check_reset_ports && in_reset && !top->rst_ni && now > 0) check_reset_outputs();
+    if (check_reset_ports && in_reset && !top->rst_ni) check_reset_outputs();
     if (!in_reset) qc.step(now);
     bool stopped = qc.clock_stopped();
     if (!in_reset) rules.step(now, !stopped);

@@ -285,11 +285,18 @@ class Env {
     };
     find_unit_en();
     drive_idle();
-    // A falling edge on rst_ni at time zero, so asynchronous resets apply
-    // before the first clock edge
+
+    // Reset at time zero. The reset synchronizer can start with its output
+    // low, and the two-state model would then see no falling edge. We hold
+    // test_en_i high, which takes reset straight from the pin, while rst_ni
+    // falls, and lower it again before the first clock edge. No clock edge
+    // is given, so every flop without reset keeps its random start value.
+    top->test_en_i = 1;
     top->rst_ni = 1;
     top->eval();
     top->rst_ni = 0;
+    top->eval();
+    top->test_en_i = 0;
     top->eval();
   }
   ~Env() {

@@ -92,6 +92,14 @@ coverage and checks the 90% target. `make mutants` runs the mutant rows of
 the units listed in `dv/mutants/ci_units.txt`. `make test` runs the unit
 and top-level suites and ends with one `N passed, N failed` line.
 
+Every Verilator simulation starts from random state, and the reset reaches
+every flop that has one before the first clock edge (Top-level testbench,
+Start state and reset). With that start, `make test JOBS=2` passed the
+whole unit suite (149 runs) and top-level suite (463 runs). Smoke and
+reset_assertions also passed at seeds 1000 to 1199 (400 runs of
+`dv/run_tests.py` with a suite file of those seeds), with the port levels
+checked while `rst_ni` is low from cycle 0.
+
 We measured each CI stage with `JOBS=4` (mutants and formal with `JOBS=2`
 each, side by side) on an 8-core machine that two layouts and other builds
 were loading, on an earlier tree with 20 formal tasks. CPU time is the figure to go by there, and the same work varied by
@@ -225,7 +233,6 @@ and dma_c2h) on this release's RTL and constraints.
 | The unit testbenches of tn_arb, tn_dma, tn_irq and tn_sqf, and the new unit tests of tn_hif, were written together with this release's fixes of those units, after reading their RTL. | The top-level tests at the limits, of faults in combination, of the port rules and of MSI-X against resets were written from the interface specification alone, without reading the RTL. review_desc_waits_rsp and be_desc_over_tags came from a read of the RTL. |
 | The coalescing model's state set per vector is bounded in practice, not by construction. | While the host write port is busy in every cycle no deadline passes. States that differ only in the windows of messages already due are merged (Top-level testbench, Coalescing model), but states that owe different numbers of messages are not, so a long enough busy stretch could still pass the model's limit of 4,096 states and fail the test with "vector N has more than 4096 states". The largest set in the suite (`make test`) is 1,455, in `mix_random` seed 7, which stopped at that limit before the merge. |
 | The specification bounds the host write queue at four writes but does not give its admission rule, and with AWREADY held the queue was seen to take fewer (a third CQE is refused behind two CQEs, a CQE behind two data bursts). | No test can build a full queue from the ports, so `msix_mask_withdraw` builds the wait for the host write queue from two queued releases, which the specification's limit of two waiting messages covers. |
-| At about one seed in fifty (seed 1044 of a sweep from 1000 to 1050), every top-level test fails in its first cycle, because ready and valid outputs are high for one cycle while `rst_ni` is low. | The testbench starts every flop at a random value. When the reset synchronizer's output starts at 0, lowering `rst_ni` gives it no falling edge, and the two-state simulator then resets a unit's flops only at the unit's first clock edge. A level-sensitive reset, as in silicon, holds them from the start. The suite seeds do not hit it. A probe build with Verilator's `--x-initial-edge`, which gives the initial edge, passes `smoke`, `collide_flr_clear`, `reset_assertions` and `db_latency` at seed 1044. The suite has not been run with it. |
 | `dv/known_issues.txt` excuses a test by name, so listing one failing seed excuses every seed of that test. | The list is empty at present. |
 | The host model's stray R beat under traffic avoids only the read whose AR is on the port, so with AR back-pressure it could hit a read still queued inside the block, which is not a stray by the specification. | No suite test turns AR back-pressure on together with strays under traffic. `stray_before_ar` makes that case on purpose and judges it. |
 | In retention, tn_top allows tn_irq to stay busy once an MSI-X pin has moved, which is its wake path, so a tn_irq busy left high by a fault after such a move is not caught. | The other units must be idle and not busy in every retention cycle (UnitsIdleInRetention, UnitsNotBusyInRetention). |

@@ -8,6 +8,19 @@ VLT      := $(RTL)/lint/verilator.vlt
 JOBS     ?= $(shell nproc)
 SHELL    := /bin/bash
 
+# Every Verilator build of a run goes through one compiler cache in the build
+# folder, so the unit benches share the Verilator runtime and a mutant copy
+# compiles only the files its fault changed. Depend mode hashes the compiler's
+# own dependency output instead of running the preprocessor on every miss.
+# The mtime sloppiness is needed because Verilator writes the headers just
+# before they are compiled, which would otherwise turn off direct hits.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE := ccache
+export CCACHE_DIR := $(BUILD)/ccache
+export CCACHE_DEPEND := 1
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
+
 .PHONY: all lint lint-verilator lint-slang elab test suites test-unit test-top model formal coverage mutants synth gl_test pnr clean
 
 all: lint test elab
@@ -93,7 +106,7 @@ coverage: suites
 	  --results $(BUILD)/results-unit.txt $(BUILD)/results-top.txt
 
 mutants:
-	python3 dv/mutants/run.py --ci --build $(BUILD)/mutants -j $(JOBS)
+	python3 dv/mutants/run.py --ci --build $(BUILD)/mutants -j $(JOBS) --tb-objects $(TOP_BUILD)/obj
 
 synth:
 	$(MAKE) -C syn synth BUILD=$(BUILD)/synth

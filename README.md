@@ -102,16 +102,23 @@ checked while `rst_ni` is low from cycle 0.
 
 We measured each CI stage with `JOBS=4` (mutants and formal with `JOBS=2`
 each, side by side) on an 8-core machine that two layouts and other builds
-were loading, on an earlier tree with 20 formal tasks. CPU time is the figure to go by there, and the same work varied by
-up to a third with the load. The wall times per stage are estimates for an
-idle 8-core machine, from the CPU time and each stage's longest serial
-step. The last row is one measured `.ci/run` of this release's RTL, with
-the default `JOBS` of 8, an empty HOME and `CI=true`, beside two layouts
-and the test and proof runs of other work, so its wall time is past the
-half-hour aim and its CPU time was not taken. After it, two seeds were
-added to the suite and the reference model learned that a write failed
-under "any status" may have written some of its blocks, and the whole
-top-level suite passed again on its own (461 runs).
+were loading, on an earlier tree with 20 formal tasks. CPU time is the
+figure to go by there, and the same work varied by up to a third with the
+load. The wall times per stage are estimates for an idle 8-core machine,
+from the CPU time and each stage's longest serial step.
+
+The whole-run rows are single `.ci/run` runs with the default `JOBS` of 8,
+an empty HOME and `CI=true`. The first ran alone on 8 cores, before the
+builds shared a compiler cache and before the mutant base build took its
+testbench objects from the coverage build. It passed with 610 runs, 98.9%
+of lines and 98.5% of branches, 47 of 47 cover points, and 26 mutants
+killed and 4 proved. The second is this tree, run beside two OpenROAD
+layouts and the builds of other work, with the machine at a load near 20.
+Three formal tasks (`cmd_tag_life`,
+`cmd_abort` and `sqf_tag_life`) hit their wall-clock limits there, so make
+stopped after `formal`, and its figures cover lint, elaboration and formal
+only. No whole run of this tree has passed yet, so its CPU time for a clean
+run is not known.
 
 | stage | make target | CPU minutes | wall minutes on 8 cores |
 | --- | --- | --- | --- |
@@ -120,8 +127,13 @@ top-level suite passed again on its own (461 runs).
 | formal, 20 tasks, one per core | `formal` | 12.4 | 3.5 |
 | unit and top-level suites, run once in the coverage build | `coverage`, `test` | 24.2 | 5 |
 | mutants, 26 runs and 4 proofs | `mutants` | 13.9 | 3 |
-| whole CI run, estimate from the rows above | `lint elab formal coverage mutants test` | 51 | 12 |
-| whole CI run, measured, 25 formal tasks, 149 unit and 459 top-level runs | `bash .ci/run` | not measured | 39.9 (loaded machine) |
+| whole CI run, measured alone, before the shared cache | `bash .ci/run` | 151 (146.5 user, 5 system) | 31.4 |
+| whole CI run of this tree, measured under load, stopped after `formal` | `bash .ci/run` | 17.7 up to that point | 25.4 up to that point |
+
+Every Verilator build of a make run compiles through `ccache` when it is
+installed, with the cache in `build/ccache`, so CI starts it empty. The
+unit benches then compile the Verilator runtime once, and a mutant copy
+compiles only the files its fault changed.
 
 When `coverage` and `test` are both goals, as in CI, the pass or fail of
 every test comes from the coverage-instrumented build. `make test` alone

@@ -114,11 +114,10 @@ testbench objects from the coverage build. It passed with 610 runs, 98.9%
 of lines and 98.5% of branches, 47 of 47 cover points, and 26 mutants
 killed and 4 proved. The second is this tree, run beside two OpenROAD
 layouts and the builds of other work, with the machine at a load near 20.
-Three formal tasks (`cmd_tag_life`,
-`cmd_abort` and `sqf_tag_life`) hit their wall-clock limits there, so make
-stopped after `formal`, and its figures cover lint, elaboration and formal
-only. No whole run of this tree has passed yet, so its CPU time for a clean
-run is not known.
+Three formal tasks (`cmd_tag_life`, `cmd_abort` and `sqf_tag_life`) hit
+their wall-clock limits there, so make stopped after `formal`, and its
+figures cover lint, elaboration and formal only. No whole run of this tree
+has passed yet, so its CPU time for a clean run is not known.
 
 | stage | make target | CPU minutes | wall minutes on 8 cores |
 | --- | --- | --- | --- |

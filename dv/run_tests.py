@@ -9,17 +9,7 @@ import subprocess
 import sys
 import time
 
-
-def read_known(path):
-    known = {}
-    if os.path.exists(path):
-        for line in open(path):
-            line = line.strip()
-            if not line or line.startswith("#"):
-                continue
-            name, _, reason = line.partition(" ")
-            known[name] = reason.strip()
-    return known
+from known_issues import excuse, pass_note, read_known
 
 
 def read_suite(path):
@@ -67,22 +57,33 @@ def main():
     args = ap.parse_args()
 
     os.makedirs(args.logs, exist_ok=True)
-    known = read_known(args.known)
+    known, errors = read_known(args.known)
     runs = read_suite(args.suite)
     if args.only:
         runs = [r for r in runs if re.search(args.only, r[0])]
 
-    passed = failed = known_failed = 0
+    # An unreadable entry could excuse more seeds than it means to, so it
+    # fails the suite and excuses nothing
+    for error in errors:
+        print(f"FAIL {error}")
+    unmatched = [] if args.only else [k for k in known if not any(k[0] == n and k[1] in (s, None) for n, s in runs)]
+    for name, seed in sorted(unmatched, key=str):
+        print(f"note: known issue {name} seed {'all' if seed is None else seed} matches no run of this suite")
+
+    passed, failed, known_failed, known_passed = 0, len(errors), 0, 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.j) as pool:
         jobs = [pool.submit(run_one, args.sim, args.logs, n, s, args.timeout) for n, s in runs]
         for job in concurrent.futures.as_completed(jobs):
             name, seed, ok, why, figures, secs = job.result()
+            reason = excuse(known, name, seed)
+            note = pass_note(known, name, seed)
             if ok:
                 passed += 1
-                state = "PASS" if name not in known else "PASS (listed as a known issue, can be removed)"
-            elif name in known:
+                known_passed += bool(note)
+                state = f"PASS ({note})" if note else "PASS"
+            elif reason is not None:
                 known_failed += 1
-                state = f"KNOWN ({known[name]})"
+                state = f"KNOWN ({reason})"
             else:
                 failed += 1
                 state = f"FAIL {why}"
@@ -92,6 +93,8 @@ def main():
             sys.stdout.flush()
 
     print(f"{known_failed} known issues")
+    if known_passed:
+        print(f"known issues that passed: {known_passed}")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 

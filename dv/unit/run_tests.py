@@ -7,7 +7,9 @@ import subprocess
 import sys
 
 HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(1, os.path.join(HERE, ".."))
 
+from known_issues import excuse, pass_note, read_known  # noqa: E402
 
 SUITE = os.path.join(HERE, "..", "tests", "cases", "unit_suite.txt")
 
@@ -38,9 +40,14 @@ def main():
 
     units = args.units.split()
     only = set(args.only.split())
-    known = {row[0]: (row[1] if len(row) > 1 else "") for row in read_table("known_issues.txt", 2)}
+    known, errors = read_known(os.path.join(HERE, "known_issues.txt"))
 
-    passed, failed, known_failed = 0, 0, []
+    # An unreadable entry could excuse more seeds than it means to, so it
+    # fails the suite and excuses nothing
+    for error in errors:
+        print(f"FAIL  {error}", flush=True)
+
+    passed, failed, known_failed, known_passed = 0, len(errors), [], 0
     for unit, test, seed in (r[:3] for r in read_table(SUITE, required=True)):
         name = f"{unit}/{test}"
         if unit not in units:
@@ -65,13 +72,15 @@ def main():
             except subprocess.TimeoutExpired:
                 status, detail = "TIMEOUT", f"over {args.timeout} s"
 
+        reason = excuse(known, name, int(seed))
+        note = pass_note(known, name, int(seed))
         if status == "PASS":
             passed += 1
-            note = "  (listed as a known issue, can be removed)" if name in known else ""
-            print(f"PASS  {label}{note}", flush=True)
-        elif name in known:
+            known_passed += bool(note)
+            print(f"PASS  {label}" + (f"  ({note})" if note else ""), flush=True)
+        elif reason is not None:
             known_failed.append(name)
-            print(f"KNOWN {label}: {detail}  [{known[name]}]", flush=True)
+            print(f"KNOWN {label}: {detail}  [{reason}]", flush=True)
         else:
             failed += 1
             print(f"FAIL  {label}: {detail}", flush=True)
@@ -80,6 +89,8 @@ def main():
 
     if known_failed:
         print(f"{len(known_failed)} known issues failed (not counted)")
+    if known_passed:
+        print(f"known issues that passed: {known_passed}")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 

@@ -501,7 +501,8 @@ the row says otherwise.
      - ``stray_before_ar``, unit ``hif/ar_stray``, ``errmix_stray_beats``
        seed 1023 (a stray R on a free ID the cycle before an SQE read took
        that ID, found by a seed sweep, which fails on the RTL before the
-       fix)
+       fix), ``errmix_stray_ar_held`` (strays on free IDs with ARREADY held
+       for up to 600 cycles)
    * - UR-2
      - The instance is quiesced (Q_STOPPED) and the host sends a stray R
        beat. RREADY stays high, but the R input register of tn_hif runs on

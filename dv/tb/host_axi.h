@@ -226,10 +226,16 @@ class HostAxi {
       if (on_ar) on_ar(q.back());
     }
 
-    // R
+    // R. A stray must still find its ID free at the edge that takes it,
+    // where an AR taken at this same edge leaves it free.
     if (r_valid_ && t->m_host_rready_o && r_stray_) {
+      auto q = rq_.find(r_id_);
+      if (q != rq_.end() && q->second.front().issued < now)
+        fail("host model bug: stray R on ID %u taken while a read of that ID is outstanding", r_id_);
       r_valid_ = r_stray_ = false;
-      (r_stray_ar_ ? stray_r_ar : r_stray_busy_ ? stray_r_busy : stray_r)--;
+      // A test may zero the count while a picked beat waits for its edge
+      unsigned& left = r_stray_ar_ ? stray_r_ar : r_stray_busy_ ? stray_r_busy : stray_r;
+      if (left) left--;
       if (on_stray) on_stray(true, r_id_);
     } else if (r_valid_ && t->m_host_rready_o) {
       auto& q = rq_[r_id_];
@@ -309,7 +315,8 @@ class HostAxi {
     // B
     if (b_valid_ && t->m_host_bready_o && b_stray_) {
       b_valid_ = b_stray_ = false;
-      (b_stray_id_ ? stray_b_busy : stray_b)--;
+      unsigned& left = b_stray_id_ ? stray_b_busy : stray_b;
+      if (left) left--;
       if (on_stray) on_stray(false, b_stray_id_);
     } else if (b_valid_ && t->m_host_bready_o) {
       b_valid_ = false;
@@ -386,9 +393,13 @@ class HostAxi {
     r_stray_busy_ = r_stray_ar_ = false;
   }
 
-  // One beat on a free ID while other IDs have reads outstanding. An ID that
-  // AR presents in this cycle is not free, since its read may be taken at
-  // the same edge as the beat.
+  // One beat on a free ID while other IDs have reads outstanding. A read is
+  // outstanding from the edge after its AR handshake until its RLAST is
+  // taken, and rq_ holds exactly those reads for the next edge. A read the
+  // block has granted but not yet shown on AR is not outstanding, so its ID
+  // stays free and a beat on it must be dropped as a stray. We also leave
+  // out the ID that AR presents now, whose AR may be taken at the same edge
+  // as the beat, because stray_r_ar covers that case on its own.
   void pick_busy_stray() {
     if (rq_.empty() || !chance(0.5)) return;
     std::vector<unsigned> free;

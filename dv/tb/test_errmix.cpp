@@ -796,6 +796,99 @@ TB_TEST(errmix_stray_beats) {
   co_await env.drain();
 }
 
+// Stray R beats on free IDs among real reads while the host holds ARREADY
+// low, in short random stalls and in windows of 100 to 600 cycles. Reads
+// granted in a window wait inside the block for their AR handshake, and a
+// read is outstanding only from that handshake on, so a beat on the ID of
+// such a read is a stray as well. Every stray raises event 5 and nothing
+// else, and every command completes once with its own data.
+TB_TEST(errmix_stray_ar_held) {
+  if (!co_await bringup(env, 4, 64)) co_return;
+  struct Watch {
+    unsigned sent = 0, in_window = 0, ahead_of_ar = 0;
+    unsigned id = 0;
+    uint64_t taken = 0;
+    bool open = false;  // looking for the AR of the last stray's ID
+  };
+  auto shared_watch = std::make_shared<Watch>();
+  Watch* watch = shared_watch.get();
+  env.host.on_stray = [watch = shared_watch, &env](bool r, unsigned id) {
+    if (!r) return;
+    watch->sent++;
+    watch->in_window += env.host.hold_ar;
+    watch->id = id;
+    watch->taken = env.now;
+  };
+  auto scoreboard_ar = env.host.on_ar;
+  env.host.on_ar = [scoreboard_ar, watch = shared_watch](const HostRead& r) {
+    if (watch->open && r.id == watch->id && r.issued > watch->taken) {
+      watch->ahead_of_ar++;
+      watch->open = false;
+    }
+    scoreboard_ar(r);
+  };
+  env.host.ar_stall = Stall{0.02, 40};
+  Events start(env);
+
+  Traffic t;
+  t.queues = {1, 2, 3, 4};
+  t.depth = 24;
+  t.count = 100000;
+  t.max_blocks = 64;
+  t.random_offset = true;
+  auto tr = start_traffic(env, t);
+
+  for (unsigned round = 0; round < 32 && !log().failed; round++) {
+    co_await cycles(urand(100, 800));
+    bool window = round % 4 != 3;
+    if (window) {
+      env.host.hold_ar = true;
+      co_await cycles(urand(100, 600));
+    }
+
+    // One stray, then AR goes free a few cycles after it was taken. The
+    // host sends it only while some read is outstanding, and with AR held
+    // the reads may all have finished, so the window also ends after 1,000
+    // cycles without a stray.
+    uint64_t events = env.evt_count[EV_STRAY];
+    unsigned seen = watch->sent;
+    env.host.stray_resp = chance(0.5) ? HResp::OK : any_fault();
+    env.host.stray_r_busy = 1;
+    uint64_t asked = env.now;
+    co_await until([&env, watch, seen, asked] { return watch->sent > seen || env.now - asked > 1000; });
+    if (watch->sent > seen) co_await cycles(urand(0, 8));
+    env.host.hold_ar = false;
+    if (!co_await wait_for(env, [watch, seen] { return watch->sent > seen; }, 20000, "stray R beat never sent"))
+      break;
+
+    // Until AR runs dry, a read the block held back may come out on the
+    // stray's ID. This counts toward the figure only.
+    watch->open = true;
+    uint64_t t0 = env.now;
+    co_await cycles(1);
+    co_await until([&env, t0] { return !env.top->m_host_arvalid_o || env.now - t0 > 5000; });
+    watch->open = false;
+    if (!co_await wait_for(env, [&env, events] { return env.evt_count[EV_STRAY] > events; }, 5000,
+                           "stray R with ARREADY held raised no event 5"))
+      break;
+  }
+
+  env.host.hold_ar = false;
+  co_await stop_neighbours(env, tr);
+  env.host.ar_stall = Stall{};
+  env.host.on_ar = scoreboard_ar;
+  env.host.on_stray = nullptr;
+  std::printf("FIGURE errmix_stray_ar_held strays=%u in_window=%u ahead_of_ar=%u\n", watch->sent, watch->in_window,
+              watch->ahead_of_ar);
+  TB_CHECK(watch->sent == 32 && watch->in_window >= 16, "only %u strays sent, %u of them with ARREADY held",
+           watch->sent, watch->in_window);
+  TB_CHECK(start.since(env, EV_STRAY) == watch->sent, "%llu stray events for %u strays",
+           (unsigned long long)start.since(env, EV_STRAY), watch->sent);
+  check_no_events(env, start, {EV_SQE_RD_ERR, EV_HOST_WR_ERR}, "strays with ARREADY held");
+  co_await expect_csts(env, 1, "after strays with ARREADY held");
+  co_await env.drain();
+}
+
 // An SQE read of eight entries fails on its first beat only, or on its last
 // beat only. Every entry of that read is lost, whatever beat it sat in: no
 // CQE, no descriptor and no data move, with event 3 and CSTS.CFS. SQ 1 runs

@@ -244,6 +244,5 @@ and dma_c2h) on this release's RTL and constraints.
 | The unit testbenches of tn_arb, tn_dma, tn_irq and tn_sqf, and the new unit tests of tn_hif, were written together with this release's fixes of those units, after reading their RTL. | The top-level tests at the limits, of faults in combination, of the port rules and of MSI-X against resets were written from the interface specification alone, without reading the RTL. review_desc_waits_rsp and be_desc_over_tags came from a read of the RTL. |
 | The coalescing model's state set per vector is bounded in practice, not by construction. | While the host write port is busy in every cycle no deadline passes. States that differ only in the windows of messages already due are merged (Top-level testbench, Coalescing model), but states that owe different numbers of messages are not, so a long enough busy stretch could still pass the model's limit of 4,096 states and fail the test with "vector N has more than 4096 states". The largest set in the suite (`make test`) is 1,455, in `mix_random` seed 7, which stopped at that limit before the merge. |
 | The specification bounds the host write queue at four writes but does not give its admission rule, and with AWREADY held the queue was seen to take fewer (a third CQE is refused behind two CQEs, a CQE behind two data bursts). | No test can build a full queue from the ports, so `msix_mask_withdraw` builds the wait for the host write queue from two queued releases, which the specification's limit of two waiting messages covers. |
-| `dv/known_issues.txt` excuses a test by name, so listing one failing seed excuses every seed of that test. | The list is empty at present. |
-| The host model's stray R beat under traffic avoids only the read whose AR is on the port, so with AR back-pressure it could hit a read still queued inside the block, which is not a stray by the specification. | No suite test turns AR back-pressure on together with strays under traffic. `stray_before_ar` makes that case on purpose and judges it. |
+| `errmix_stray_ar_held` cannot tell from the ports whether a stray R beat met a read that the block had granted and not yet shown on AR. | Grants are not seen at the ports. Its figure `ahead_of_ar` counts the strays whose ID came out on AR before AR next went idle, an upper bound on those meetings (6, 6 and 5 of 32 strays on suite seeds 1, 2 and 3 in `test`). `stray_before_ar` and the unit test `hif/ar_stray` make the meeting on purpose with the read whose AR is presented. |
 | In retention, tn_top allows tn_irq to stay busy once an MSI-X pin has moved, which is its wake path, so a tn_irq busy left high by a fault after such a move is not caught. | The other units must be idle and not busy in every retention cycle (UnitsIdleInRetention, UnitsNotBusyInRetention). |

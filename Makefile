@@ -21,7 +21,7 @@ export CCACHE_DEPEND := 1
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 endif
 
-.PHONY: all lint lint-verilator lint-slang elab test suites test-unit test-top model formal coverage mutants synth gl_test pnr clean
+.PHONY: all lint lint-verilator lint-slang elab test suites test-unit test-top sweep model formal coverage mutants synth gl_test pnr clean
 
 all: lint test elab
 
@@ -94,6 +94,21 @@ test-top:
 	rm -f $(BUILD)/results-top.txt
 	set -o pipefail; $(TOP_COV) $(MAKE) -C dv test BUILD=$(TOP_BUILD) JOBS=$(JOBS) COVERAGE=$(COVERAGE) \
 	  2>&1 | tee $(BUILD)/results-top.txt
+
+# Seed sweep of top-level tests, outside CI. For example:
+#   make sweep SWEEP_TESTS="mix_random mix_random_x3" SWEEP_SEEDS=2000-2199
+# The build gives every flop its initial reset edge (--x-initial-edge), so
+# that a reset synchronizer that starts low still resets the units.
+SWEEP_TESTS ?= mix_random
+SWEEP_SEEDS ?= 2000-2009
+SWEEP_BUILD := $(BUILD)/sweep
+
+sweep:
+	mkdir -p $(SWEEP_BUILD)
+	seeds="$$(seq -s ' ' $(subst -, ,$(SWEEP_SEEDS)))" && \
+	  for name in $(SWEEP_TESTS); do echo "$$name $$seeds"; done > $(SWEEP_BUILD)/suite.txt
+	set -o pipefail; $(MAKE) -C dv test BUILD=$(SWEEP_BUILD) JOBS=$(JOBS) SUITE=$(SWEEP_BUILD)/suite.txt \
+	  EXTRA_VFLAGS="--x-initial-edge $(EXTRA_VFLAGS)" 2>&1 | tee $(SWEEP_BUILD)/results.txt
 
 model:
 	$(MAKE) -C model BUILD=$(BUILD)/model

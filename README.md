@@ -177,6 +177,19 @@ the run, which can never exceed their share of the beats on the channel
 The `synth`, `gl_reset_check` and `gl_test` figures come from the final
 RTL of this release.
 
+The random top-level tests were also run over new seeds outside CI with
+`make sweep`, which builds the top level with Verilator's
+`--x-initial-edge`. Every failure in that sweep is the coalescing-model
+limit listed under Known issues ("more than 4096 states"), which stops the
+run, so the rest of those runs was not judged. No run failed any other
+check.
+
+| test | seeds | runs | passed | failed | make target |
+| --- | --- | --- | --- | --- | --- |
+| mix_random | 2000 to 2199 | 200 | 188 | 12 | `sweep` |
+| mix_random_x3 | 2000 to 2199 | 200 | 189 | 11 | `sweep` |
+| errmix_stray_beats | 2000 to 2199 | 200 | 200 | 0 | `sweep` |
+
 Layout runs each unit alone from one `config.mk` and one SDC (`make pnr`,
 one `pnr-<unit>` target a unit), with setup and hold slack taken from the
 routed parasitics at each corner. These units pass with this release's RTL

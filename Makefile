@@ -97,8 +97,6 @@ test-top:
 
 # Seed sweep of top-level tests, outside CI. For example:
 #   make sweep SWEEP_TESTS="mix_random mix_random_x3" SWEEP_SEEDS=2000-2199
-# The build gives every flop its initial reset edge (--x-initial-edge), so
-# that a reset synchronizer that starts low still resets the units.
 SWEEP_TESTS ?= mix_random
 SWEEP_SEEDS ?= 2000-2009
 SWEEP_BUILD := $(BUILD)/sweep
@@ -108,7 +106,7 @@ sweep:
 	seeds="$$(seq -s ' ' $(subst -, ,$(SWEEP_SEEDS)))" && \
 	  for name in $(SWEEP_TESTS); do echo "$$name $$seeds"; done > $(SWEEP_BUILD)/suite.txt
 	set -o pipefail; $(MAKE) -C dv test BUILD=$(SWEEP_BUILD) JOBS=$(JOBS) SUITE=$(SWEEP_BUILD)/suite.txt \
-	  EXTRA_VFLAGS="--x-initial-edge $(EXTRA_VFLAGS)" 2>&1 | tee $(SWEEP_BUILD)/results.txt
+	  2>&1 | tee $(SWEEP_BUILD)/results.txt
 
 model:
 	$(MAKE) -C model BUILD=$(BUILD)/model

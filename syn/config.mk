@@ -90,9 +90,10 @@ export MACRO_PLACE_HALO = 2 2
 # In tn_prp the clock of the entry RAM tiles comes over a long wire that
 # detailed routing made about 15 ps slower than the global route had it, and
 # the flop to tile address paths then failed hold at BC by up to 10 ps, so
-# tn_prp is repaired with 20 ps.
-HOLD_MARGIN_UNITS = prp
-export HOLD_SLACK_MARGIN ?= $(if $(filter $(TN_UNIT),$(HOLD_MARGIN_UNITS)),20,5)
+# tn_prp is repaired with 20 ps. The carry RAM tiles of dma_h2c showed the
+# same failure, by up to 8.5 ps on the read address, with 5 ps.
+HOLD_MARGIN_UNITS = prp dma_h2c
+export HOLD_SLACK_MARGIN ?= $(if $(filter $(TN_UNIT) $(TN_PART),$(HOLD_MARGIN_UNITS)),20,5)
 
 # In tn_sqf one of the dummy loads that CTS adds to balance its tree could not
 # be legally placed (DPL-0036 in the detailed placement after CTS), so the

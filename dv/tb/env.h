@@ -1422,6 +1422,12 @@ class Env {
             if (!weak) weak = x;
             hit = false;
           }
+          // Two commands can cover the same block, so one whose chunk LBA
+          // and NLB fit the descriptor is taken ahead of one that does not
+          if (hit && !chunk_fits(*x, d)) {
+            if (!near) near = x;
+            hit = false;
+          }
         }
         if (hit) {
           c = x;
@@ -1479,6 +1485,15 @@ class Env {
           break;
         }
     }
+  }
+
+  bool chunk_fits(const Cmd& c, const BeDesc& d) const {
+    if (d.op == BE_WZ) return d.chunk == 0 && d.lba == c.slba() && d.nlb == c.nlb();
+    unsigned per = 4096 / ns[d.ns].bs();
+    uint64_t first = (uint64_t)d.chunk * per;
+    if (first > c.nlb()) return false;
+    unsigned nlb = (unsigned)std::min<uint64_t>(per, c.nlb() + 1 - first) - 1;
+    return d.lba == c.slba() + first && d.nlb == nlb;
   }
 
   static bool fails_decode(const Cmd& c) {

@@ -239,7 +239,7 @@ and dma_c2h) on this release's RTL and constraints.
 | In tn_irq_coal and tn_cmd_mbox, control state is still computed from storage without a reset, behind a select. Some inputs of tn_sqf (the reserve reply of tn_qtab, the read beats of tn_hif, the tag releases of tn_cq) also come from storage without a reset in those units. | `gl_reset_check` finds every control output and every flop with reset known after reset on this release's netlist, but another synthesis may merge a select into the logic behind it. tn_sqf now resets every field of its own storage that reaches its control state (404 more reset flops). Synthesis and layout (Control state from unwritten storage) lists each case. |
 | A queued MSI-X message dropped because its vector was masked, followed by a CQE on the same vector after the unmask, can give one extra message for that vector. | The drop sets the PBA bit and the release after the unmask sends one message as well as the new CQE's. A message is never lost, and the host finds the CQ entries either way. |
 | The SQE window (MB_SEL) shows the stored SQE of any tag, also one left from before a reset. | Only firmware reads the window, and the command context RAM is not cleared by a reset. Transfers and completions for such a tag are refused. |
-| A firmware transfer request can wait more than 64,000 cycles behind I/O data moves on a slow host (`mbox_misuse_mix` seeds 50 and 52, outside the suite; seed 1050 shows the same symptom and was not examined). | Firmware transfers share the data mover with I/O, and the specification gives no bound for them. |
+| A firmware transfer request waits in the dispatch queue behind every I/O chunk ahead of it. In `mbox_misuse_mix` seed 1050 a 4-byte transfer waited 118,070 cycles behind a 1.55 MiB Read, whose chunks left at about 11.5 bytes a cycle. The buffer answered reads in 3 to 200 cycles, and tn_dma reads at most 64 beats ahead for a buffer-to-host move, so that move runs below one beat a cycle once the buffer takes more than about 64 cycles. | Firmware transfers share the dispatch queue and the data mover with I/O, and the specification gives no bound for them or for the buffer latency. The test used to fail on its own count of admin commands sent (10 of 20 at seed 1050, and 11 of the 100 seeds from 2000 to 2099). It now runs on, for at most 600,000 more cycles, until it has sent 20. All of those seeds, and 50 and 52, pass in a build with `--x-initial-edge` after at most 270,892 more cycles (seed 2010), and 1050 runs in the suite. |
 | With coalescing on, the reference model does not judge a vector that is masked, or has a pending bit or a release owed, when a controller reset or FLR begins, until a whole timer has passed after it can signal again following the clear. | Its messages are then checked by the environment's scoreboard rules only. The specification gives no bound from a CQE or an unmask to its message, so the model holds an immediate message and a release to 130 cycles plus the port wait, and a message lost at a controller reset or FLR is judged only at settle points before and after the reset. |
 | While the buffer write channel is held, a Read or Dataset Management command fetched behind a write still waits for the channel to move. Flush and Write Zeroes pass the stalled write on their own path (`dispatch_under_write_hold`). | PRP records of all data commands come from tn_prp in one order, so the chunk sequencer takes data commands in order, and the write chunks ahead wait for tn_dma, whose chunk table stays full while buffer writes are held. |
 | Most cross-unit invariants are proved by bounded checks. The MSI-X-after-CQE rule of tn_irq, the reserve bound, the host write order of tn_hif and the tag rules of tn_sqf hold at every depth, the last with at most four fetches open. | The tag-life argument joins the complete tn_sqf proof with tn_cmd, tn_cq and tn_qtab proofs of depth 10 to 16 and holds to 10 cycles, which does not reach a back-end completion or a data move. Another attempt at complete proofs of those three did not close: k-induction over tn_cq stage invariants on its steady path, and PDR on the other two. The Abort rules are proved with the slots free only to depth 10 (`cmd_abort`), which reaches hits at decode and slots that close without a hit but not a hit of the sequencer, so the cancel-one rules and the slot rules of tn_ctl rest on simulation (the Abort checker is bound into every top-level test), and the tag-life task of tn_cmd keeps the slots idle to keep its depth of 16. The tn_sqf harness now lets a grant that was not taken drop, as tn_arb may. Formal proofs (Depths) gives each depth, what it covers and the attempts. |

@@ -179,16 +179,22 @@ RTL of this release.
 
 The random top-level tests were also run over new seeds outside CI with
 `make sweep`, which builds the top level with Verilator's
-`--x-initial-edge`. Every failure in that sweep is the coalescing-model
-limit listed under Known issues ("more than 4096 states"), which stops the
-run, so the rest of those runs was not judged. No run failed any other
-check.
+`--x-initial-edge`. Every failure of mix_random and mix_random_x3 is the
+coalescing-model limit listed under Known issues ("more than 4096 states"),
+which stops the run, so the rest of those runs was not judged. No run failed
+any other check. The failures of mbox_misuse_mix and of
+collide_delete_outstanding came from two testbench faults, which are fixed
+(the testbench README, Soak tests). With the fixes those 19 runs pass in
+the same build.
 
 | test | seeds | runs | passed | failed | make target |
 | --- | --- | --- | --- | --- | --- |
 | mix_random | 2000 to 2199 | 200 | 188 | 12 | `sweep` |
 | mix_random_x3 | 2000 to 2199 | 200 | 189 | 11 | `sweep` |
 | errmix_stray_beats | 2000 to 2199 | 200 | 200 | 0 | `sweep` |
+| soak_reset | 2000 to 2099 | 100 | 100 | 0 | `sweep` |
+| mbox_misuse_mix | 2000 to 2099 | 100 | 89 | 11 | `sweep` |
+| the 20 `collide_*` tests | 2000 to 2049 | 1,000 | 992 | 8 | `sweep` |
 
 Layout runs each unit alone from one `config.mk` and one SDC (`make pnr`,
 one `pnr-<unit>` target a unit), with setup and hold slack taken from the

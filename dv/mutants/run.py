@@ -52,11 +52,11 @@ def apply(row, rtl):
     return state
 
 
-def sh(cmd, log, timeout):
+def sh(cmd, log, timeout, cwd=ROOT):
     """Runs cmd, appending to log. Returns (exit code or None on time-out, output)."""
     try:
         proc = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                              timeout=timeout, cwd=ROOT)
+                              timeout=timeout, cwd=cwd)
         out, rc = proc.stdout, proc.returncode
     except subprocess.TimeoutExpired as e:
         out = (e.stdout or b"").decode(errors="replace") if isinstance(e.stdout, bytes) else (e.stdout or "")
@@ -81,9 +81,14 @@ def build_top(rtl, obj, log, args, jobs, base=None):
     tb = args.top_tb
     sources = sorted(f for f in os.listdir(tb) if f.endswith(".cpp"))
     os.makedirs(obj, exist_ok=True)
+
+    # Verilator writes each source path into the model (assertion and $stop messages), so it
+    # runs from the folder above the copy and reads it as rtl/. Otherwise every mutant would
+    # change the model files that name a source, and none of their objects could be reused.
     rc, _ = sh(["verilator"] + TOP_VFLAGS + ["-CFLAGS", f"-std=c++20 -I{tb}", "-Mdir", obj, "-F",
-                                            os.path.join(rtl, "tn_top.f")]
-               + [os.path.join(tb, f) for f in sources] + ["-o", "Vtn_top"], log, args.build_timeout)
+                                            os.path.join(os.path.basename(rtl), "tn_top.f")]
+               + [os.path.join(tb, f) for f in sources] + ["-o", "Vtn_top"], log, args.build_timeout,
+               cwd=os.path.dirname(rtl))
     if rc != 0:
         return rc
     make = ["make", "-C", obj, "-f", "Vtn_top.mk", f"-j{jobs}"]
@@ -102,17 +107,23 @@ def build_top(rtl, obj, log, args, jobs, base=None):
 def link_testbench(other, obj, objects, log):
     """Copies the testbench objects of another top-level build into obj when they still fit.
 
-    The testbench sees the model only through the port list in Vtn_top.h and never reads
-    VM_COVERAGE, so the objects of the suites' build (coverage or not) serve here as well.
-    They are taken only when make finds them up to date in their own folder and both builds
-    have the same Vtn_top.h. Otherwise the caller compiles them.
+    The testbench sees the model only through the port list in Vtn_top.h, so the objects serve
+    only when both builds wrote the same Vtn_top.h and make finds them up to date in their own
+    folder. The suites' builds bind the formal checkers, which moves ports in Vtn_top.h, and a
+    coverage build adds its own includes, so their objects do not pass this check. The caller
+    then compiles the testbench.
     """
-    if not other or not same_file(os.path.join(other, "Vtn_top.h"), os.path.join(obj, "Vtn_top.h")):
+    if not other:
         return False
-    if any(not os.path.exists(os.path.join(other, f)) for f in objects):
-        return False
-    rc, _ = sh(["make", "-q", "-C", other, "-f", "Vtn_top.mk"] + objects, log, 600)
-    if rc != 0:
+    reason = ""
+    if not same_file(os.path.join(other, "Vtn_top.h"), os.path.join(obj, "Vtn_top.h")):
+        reason = "its Vtn_top.h differs"
+    elif any(not os.path.exists(os.path.join(other, f)) for f in objects):
+        reason = "an object is missing"
+    elif sh(["make", "-q", "-C", other, "-f", "Vtn_top.mk"] + objects, log, 600)[0] != 0:
+        reason = "an object is out of date"
+    if reason:
+        print(f"testbench objects of {other} not used, {reason}", flush=True)
         return False
     for f in objects:
         shutil.copy(os.path.join(other, f), os.path.join(obj, f))
@@ -164,8 +175,10 @@ def run_test(test, rtl, work, args):
     if parts[0] == "unit":
         unit, name = parts[1], parts[2]
         build = os.path.join(work, "unit")
-        rc, _ = sh(["make", "-C", os.path.join(ROOT, "dv", "unit"), f"build-{unit}", f"RTL={rtl}",
-                    f"BUILD={build}", f"JOBS={args.make_jobs}"], log, args.build_timeout)
+        # Read as rtl/, like the top-level copies, so ccache serves the unchanged model files
+        rc, _ = sh(["make", "-f", os.path.join(ROOT, "dv", "unit", "Makefile"), f"build-{unit}",
+                    f"RTL={os.path.basename(rtl)}", f"BUILD={build}", f"JOBS={args.make_jobs}"], log,
+                   args.build_timeout, cwd=os.path.dirname(rtl))
         if rc is None:
             return "time-out"
         if rc != 0:

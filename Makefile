@@ -119,7 +119,7 @@ coverage: suites
 	  --results $(BUILD)/results-unit.txt $(BUILD)/results-top.txt
 
 mutants:
-	python3 dv/mutants/run.py --ci --build $(BUILD)/mutants -j $(JOBS) --tb-objects $(TOP_BUILD)/obj
+	python3 dv/mutants/run.py --ci --build $(BUILD)/mutants -j $(JOBS)
 
 synth:
 	$(MAKE) -C syn synth BUILD=$(BUILD)/synth

@@ -95,41 +95,13 @@ def build_top(rtl, obj, log, args, jobs, base=None):
     objects = [f[:-4] + ".o" for f in sources]
     if base:
         reuse(base, obj)
-    elif not link_testbench(args.tb_objects, obj, objects, log):
+    else:
         # The testbench is compiled once per run, so it gets full optimization
         rc, _ = sh(make + ["OPT_FAST=-O2"] + objects, log, args.build_timeout)
         if rc != 0:
             return rc
     opt = args.top_opt
     return sh(make + [f"OPT_FAST={opt}", f"OPT_SLOW={opt}", f"OPT_GLOBAL={opt}"], log, args.build_timeout)[0]
-
-
-def link_testbench(other, obj, objects, log):
-    """Copies the testbench objects of another top-level build into obj when they still fit.
-
-    The testbench sees the model only through the port list in Vtn_top.h, so the objects serve
-    only when both builds wrote the same Vtn_top.h and make finds them up to date in their own
-    folder. The suites' builds bind the formal checkers, which moves ports in Vtn_top.h, and a
-    coverage build adds its own includes, so their objects do not pass this check. The caller
-    then compiles the testbench.
-    """
-    if not other:
-        return False
-    reason = ""
-    if not same_file(os.path.join(other, "Vtn_top.h"), os.path.join(obj, "Vtn_top.h")):
-        reason = "its Vtn_top.h differs"
-    elif any(not os.path.exists(os.path.join(other, f)) for f in objects):
-        reason = "an object is missing"
-    elif sh(["make", "-q", "-C", other, "-f", "Vtn_top.mk"] + objects, log, 600)[0] != 0:
-        reason = "an object is out of date"
-    if reason:
-        print(f"testbench objects of {other} not used, {reason}", flush=True)
-        return False
-    for f in objects:
-        shutil.copy(os.path.join(other, f), os.path.join(obj, f))
-    with open(log, "a") as f:
-        f.write(f"testbench objects taken from {other}\n")
-    return True
 
 
 def same_file(a, b):
@@ -290,13 +262,10 @@ def main():
     parser.add_argument("--prove", action="store_true",
                         help="run the equivalence proofs in equiv/ for the selected rows instead of tests")
     parser.add_argument("--top-opt", default="-O0", help="C++ optimization of the top-level model")
-    parser.add_argument("--tb-objects", default="",
-                        help="object folder of a top-level build whose testbench objects may be linked")
     args = parser.parse_args()
     args.build = os.path.abspath(args.build)
     args.rtl = os.path.abspath(args.rtl)
     args.top_base = None
-    args.tb_objects = os.path.abspath(args.tb_objects) if args.tb_objects else ""
     args.top_tb = os.path.join(args.build, "top_base", "tb")
 
     rows = read_table(args.table)

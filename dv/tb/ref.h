@@ -519,6 +519,12 @@ class CoalRef {
     Kind kind;
     uint64_t first_lo, first_hi;  // first CQE covered (the firing CQE for AT_ONCE)
     bool late = false;
+    // A TIMER message's timer had run out by cycle `by`, so a setting whose
+    // PREADY came more than COAL_SKEW later no longer applies to it. A write
+    // is recorded in the cycle of its PREADY, so from t0 past that point
+    // `settings` holds the number of settings that apply and `by` is 0.
+    uint64_t by = UINT64_MAX;
+    size_t settings = 0;
     auto operator<=>(const Owed&) const = default;
   };
   struct State {
@@ -701,7 +707,7 @@ class CoalRef {
         State t = s;
         t.count = 0;
         std::vector<State> fired;
-        fire(t, {TIMER, s.first_lo, s.first_hi}, v, w.lo, fired);
+        fire(t, {TIMER, s.first_lo, s.first_hi, false, aw + COAL_SKEW}, v, w.lo, fired);
         for (const State& f : fired)
           for (size_t i : cfgs) fresh(f, hist[i], v, lo, aw, next);
       }
@@ -847,14 +853,15 @@ class CoalRef {
     uint64_t at;
     bool by_write;
   };
-  End timer_end(uint64_t first, bool earliest) const {
-    size_t i = setting_at(first);
+  End timer_end(uint64_t first, bool earliest, size_t settings = SIZE_MAX) const {
+    size_t n = std::min(settings, hist.size());
+    size_t i = setting_at(first, n);
     uint64_t s = first;
     uint64_t ticks = 0;
     for (;; i++) {
       const CoalSetting& c = hist[i];
       bool later = s != first;
-      uint64_t e = i + 1 < hist.size() ? hist[i + 1].at : UINT64_MAX;
+      uint64_t e = i + 1 < n ? hist[i + 1].at : UINT64_MAX;
       uint64_t len = c.tick_cycles();
       uint64_t skew = later ? COAL_SKEW : 0;
       if (c.time == 0 || c.time <= ticks) return {earliest ? s - skew : s + skew, true};
@@ -872,7 +879,8 @@ class CoalRef {
   Window window(const Owed& o) const {
     if (o.kind == AT_ONCE) return {o.first_hi + 1, o.first_hi + COAL_LATE, o.first_lo, false};
     if (o.kind == RELEASE) return {o.first_lo, o.first_hi + COAL_LATE, o.first_hi, false};
-    End a = timer_end(o.first_lo, true), b = timer_end(o.first_hi, false);
+    size_t n = applying(o);
+    End a = timer_end(o.first_lo, true, n), b = timer_end(o.first_hi, false, n);
     uint64_t lo = std::max(a.at, o.first_lo + 1);
     return {lo, b.at + (b.by_write ? COAL_CLOSE_LATE : COAL_LATE), lo > COAL_SKEW ? lo - COAL_SKEW : 0, true};
   }
@@ -895,10 +903,16 @@ class CoalRef {
     return false;
   }
 
-  size_t setting_at(uint64_t c) const {
-    size_t i = hist.size() - 1;
+  size_t setting_at(uint64_t c, size_t n = SIZE_MAX) const {
+    size_t i = std::min(n, hist.size()) - 1;
     while (i > 0 && hist[i].at > c) i--;
     return i;
+  }
+  // Settings that apply to the timer of message o
+  size_t applying(const Owed& o) const {
+    if (o.settings) return o.settings;
+    if (o.by == UINT64_MAX) return SIZE_MAX;
+    return setting_at(o.by + COAL_SKEW) + 1;
   }
   std::vector<size_t> settings_between(uint64_t from, uint64_t to) const {
     std::vector<size_t> out{setting_at(from)};
@@ -995,7 +1009,7 @@ class CoalRef {
       if (now + COAL_SKEW >= w.lo) {
         State t = s;
         t.count = 0;
-        fire(t, {TIMER, s.first_lo, s.first_hi}, v, w.lo, next);
+        fire(t, {TIMER, s.first_lo, s.first_hi, false, now + COAL_SKEW}, v, w.lo, next);
         changed = true;
       }
       if (now <= deadline(w, now))
@@ -1044,12 +1058,19 @@ class CoalRef {
   }
 
   std::string settle(unsigned v, std::vector<State>& next, const char* what, uint64_t at) {
+    uint64_t t0 = horizon ? std::min(at, horizon()) : 0;
+    for (State& s : next)
+      for (Owed& o : s.owed)
+        if (o.kind == TIMER && !o.settings && o.by != UINT64_MAX && o.by + COAL_SKEW < t0) {
+          o.settings = applying(o);
+          o.by = 0;
+        }
     std::sort(next.begin(), next.end(), [](const State& a, const State& b) {
       return std::tie(a.count, a.first_lo, a.first_hi, a.optional, a.pending, a.owed) <
              std::tie(b.count, b.first_lo, b.first_hi, b.optional, b.pending, b.owed);
     });
     next.erase(std::unique(next.begin(), next.end()), next.end());
-    drop_covered(next, horizon ? std::min(at, horizon()) : 0);
+    drop_covered(next, t0);
     most_states = std::max<uint64_t>(most_states, next.size());
     if (next.size() > MOST_STATES) {
       vec[v].states.assign(1, State{});
@@ -1066,49 +1087,102 @@ class CoalRef {
 
   // While the host write port stays busy no deadline passes, so a vector
   // keeps one state for every way its CQEs may have split into messages.
-  // Most of them differ only in the windows of messages that are already
-  // due. We drop a state when another one with the same open timer, flags
-  // and kinds of owed messages allows each of its owed messages at least as
-  // long from cycle t0 on, because the other then accepts every message
-  // sequence it does and is never overdue first. Nothing later looks at an
-  // owed window before t0, and a timer window is compared only once it has
-  // ended before t0, so that no setting write can still move it.
-  bool covers(const Owed& a, const Owed& b, uint64_t t0) const {
-    if (a.kind != b.kind || a.late != b.late) return false;
-    if (a == b) return true;
-    if (a.kind == RELEASE) return false;
-    if (a.kind == TIMER)
-      for (const Owed& o : {a, b})
-        if (timer_end(o.first_lo, true).at + COAL_SKEW >= t0 || timer_end(o.first_hi, false).at + COAL_SKEW >= t0)
-          return false;
-    Window x = window(a), y = window(b);
-    auto waited = [&](const Window& w) { return t0 > w.from && port_wait ? port_wait(w.from, t0) : 0; };
-    // The stamp grant depends on the wait alone, so the wait must not be shorter
-    return x.lo <= std::max(y.lo, t0) && std::max(x.from, t0) <= std::max(y.from, t0) &&
-           x.base + waited(x) >= y.base + waited(y) && (!x.timer || waited(x) >= waited(y));
+  // We drop a state when another one with the same open timer and flags
+  // owes as many messages and allows each of them at least as long from
+  // cycle t0 on, because the other then accepts every message sequence it
+  // does and is never overdue first. Nothing later looks at an owed window
+  // before t0. A timer message is compared only once its settings are
+  // fixed, because a setting write still moves the window of an open timer.
+  //
+  // Messages leave in order, so an owed message must in effect go out by
+  // the earliest deadline of itself and every message owed after it, and
+  // we compare these suffix minima. Deadlines of windows that opened by t0
+  // all move on by the same port wait, so each is an offset from t0 plus
+  // that wait. A mask keeps only the oldest late messages, for which the
+  // suffix minimum no longer holds, so those are also compared one by one.
+  // A release can be passed, so a state that owes one is compared one by
+  // one throughout. A timer message whose settings are not yet fixed must be
+  // the same in both states, and it is left out of the minima because a
+  // write moves it alike in both.
+  //
+  // An AT_ONCE and a TIMER message may cover each other. The stamp grant is
+  // left out of the comparison, so a dropped state can lose a grant that
+  // the kept one does not get. That only narrows what is accepted, and a
+  // message that only such a grant explains fails the test.
+  struct Summary {
+    std::vector<Window> windows;
+    std::vector<int64_t> least, most;  // suffix minima of the deadline offsets
+    bool ordered = true;
+  };
+  Summary summary(const State& s, uint64_t t0) const {
+    Summary out;
+    size_t n = s.owed.size();
+    out.windows.reserve(n);
+    for (const Owed& o : s.owed) {
+      out.windows.push_back(window(o));
+      out.ordered &= o.kind != RELEASE;
+    }
+    out.least.assign(n + 1, INT64_MAX);
+    out.most.assign(n + 1, INT64_MAX);
+    for (size_t i = n; i-- > 0;) {
+      const Window& w = out.windows[i];
+      int64_t lower, upper;
+      if (s.owed[i].kind == TIMER && !s.owed[i].settings) {
+        lower = upper = INT64_MAX;
+      } else if (w.from <= t0) {
+        lower = upper = (int64_t)(w.base + waited(w, t0)) - (int64_t)t0;
+      } else {
+        upper = (int64_t)w.base - (int64_t)t0;
+        lower = upper - (int64_t)(w.from - t0);
+      }
+      out.least[i] = std::min(out.least[i + 1], lower);
+      out.most[i] = std::min(out.most[i + 1], upper);
+    }
+    return out;
   }
-  bool covers(const State& a, const State& b, uint64_t t0) const {
+  uint64_t waited(const Window& w, uint64_t t0) const { return t0 > w.from && port_wait ? port_wait(w.from, t0) : 0; }
+  bool covers(const Owed& a, const Owed& b, const Window& x, const Window& y, uint64_t t0, bool deadline) const {
+    if (a == b) return true;
+    if (a.late != b.late || a.kind == RELEASE || b.kind == RELEASE) return false;
+    if ((a.kind == TIMER && !a.settings) || (b.kind == TIMER && !b.settings)) return false;
+    if (x.lo > std::max(y.lo, t0) || std::max(x.from, t0) > std::max(y.from, t0)) return false;
+    return !deadline || x.base + waited(x, t0) >= y.base + waited(y, t0);
+  }
+  bool covers(const State& a, const Summary& sa, const State& b, const Summary& sb, uint64_t t0) const {
     if (a.count != b.count || a.first_lo != b.first_lo || a.first_hi != b.first_hi || a.pending != b.pending ||
         a.optional < b.optional || a.owed.size() != b.owed.size())
       return false;
-    for (size_t i = 0; i < a.owed.size(); i++)
-      if (!covers(a.owed[i], b.owed[i], t0)) return false;
+    bool ordered = sa.ordered && sb.ordered;
+    for (size_t i = 0; i < a.owed.size(); i++) {
+      bool one_by_one = !ordered || i < MSIX_LATE_MESSAGES;
+      if (!covers(a.owed[i], b.owed[i], sa.windows[i], sb.windows[i], t0, one_by_one)) return false;
+      if (ordered && sa.least[i] < sb.most[i]) return false;
+    }
     return true;
   }
   void drop_covered(std::vector<State>& next, uint64_t t0) {
     if (!t0 || next.size() < 2) return;
-    std::vector<State> kept;
-    for (State& s : next) {
-      if (std::any_of(kept.begin(), kept.end(), [&](const State& k) { return covers(k, s, t0); })) {
+    std::vector<Summary> sums;
+    sums.reserve(next.size());
+    for (const State& s : next) sums.push_back(summary(s, t0));
+    std::vector<size_t> kept;
+    for (size_t j = 0; j < next.size(); j++) {
+      auto above = [&](size_t k) { return covers(next[k], sums[k], next[j], sums[j], t0); };
+      auto below = [&](size_t k) { return covers(next[j], sums[j], next[k], sums[k], t0); };
+      if (std::any_of(kept.begin(), kept.end(), above)) {
         covered_states++;
         continue;
       }
       size_t before = kept.size();
-      std::erase_if(kept, [&](const State& k) { return covers(s, k, t0); });
+      std::erase_if(kept, below);
       covered_states += before - kept.size();
-      kept.push_back(std::move(s));
+      kept.push_back(j);
     }
-    next = std::move(kept);
+    std::sort(kept.begin(), kept.end());
+    std::vector<State> out;
+    out.reserve(kept.size());
+    for (size_t k : kept) out.push_back(std::move(next[k]));
+    next = std::move(out);
   }
 
   static const char* kind_name(const Owed& o) {

@@ -79,6 +79,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 ifeq ($(TN_PART),cmd_dec)
   export CORE_UTILIZATION ?= 14
 endif
+# The read buffer part is 40 register files and little logic. At 40% the
+# channels between the tiles were too narrow for the buffers on the tile
+# pins, and detailed placement left 49 of them unplaced (DPL-0036).
+ifeq ($(TN_PART),hif_rbuf)
+  export CORE_UTILIZATION ?= 30
+endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2

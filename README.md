@@ -100,39 +100,40 @@ reset_assertions also passed at seeds 1000 to 1199 (400 runs of
 `dv/run_tests.py` with a suite file of those seeds), with the port levels
 checked while `rst_ni` is low from cycle 0.
 
-We measured each CI stage with `JOBS=4` (mutants and formal with `JOBS=2`
-each, side by side) on an 8-core machine that two layouts and other builds
-were loading, on an earlier tree with 20 formal tasks. CPU time is the
-figure to go by there, and the same work varied by up to a third with the
-load. The wall times per stage are estimates for an idle 8-core machine,
-from the CPU time and each stage's longest serial step.
+A clean `.ci/run` of this release (a fresh clone, the default `JOBS` of
+8, an empty HOME and `CI=true`) passed in 33 minutes 27 seconds of wall
+time and took 104.0 CPU minutes (6,050 s user, 189 s system), beside two
+OpenROAD layouts with the machine at a load of 12 to 18. It ran 25 formal
+tasks, 621 tests (149 unit, 472 top-level), 26 mutants and 4 proofs, with
+98.9% of lines, 98.6% of branches and 47 of 47 cover points. After it, five
+`mix_random` seeds were added to the suite and the coalescing model changed,
+and the whole top-level suite passed again on its own (`make -C dv test`,
+477 runs). The clean run before this release took 151 CPU minutes and 31.4
+minutes alone on an 8-core machine. The aim of 100 CPU minutes is missed by
+about 4.
 
-The whole-run rows are single `.ci/run` runs with the default `JOBS` of 8,
-an empty HOME and `CI=true`. The first ran alone on 8 cores, before the
-builds shared a compiler cache and before the mutant base build took its
-testbench objects from the coverage build. It passed with 610 runs, 98.9%
-of lines and 98.5% of branches, 47 of 47 cover points, and 26 mutants
-killed and 4 proved. The second is this tree, run beside two OpenROAD
-layouts and the builds of other work, with the machine at a load near 20.
-Three formal tasks (`cmd_tag_life`, `cmd_abort` and `sqf_tag_life`) hit
-their wall-clock limits there, so make stopped after `formal`, and its
-figures cover lint, elaboration and formal only. No whole run of this tree
-has passed yet, so its CPU time for a clean run is not known.
+The stages below were measured one at a time (`/usr/bin/time`, `JOBS=3`)
+on an earlier tree of this release, beside two layouts at a load of 11 to
+12, so they add up to more than the whole run.
 
-| stage | make target | CPU minutes | wall minutes on 8 cores |
-| --- | --- | --- | --- |
-| lint | `lint` | 0.1 | 0.1 |
-| elaboration | `elab` | 0.2 | 0.2 |
-| formal, 20 tasks, one per core | `formal` | 12.4 | 3.5 |
-| unit and top-level suites, run once in the coverage build | `coverage`, `test` | 24.2 | 5 |
-| mutants, 26 runs and 4 proofs | `mutants` | 13.9 | 3 |
-| whole CI run, measured alone, before the shared cache | `bash .ci/run` | 151 (146.5 user, 5 system) | 31.4 |
-| whole CI run of this tree, measured under load, stopped after `formal` | `bash .ci/run` | 17.7 up to that point | 25.4 up to that point |
+| stage | make target | CPU minutes |
+| --- | --- | --- |
+| lint and elaboration | `lint`, `elab` | 0.3 |
+| formal, 25 tasks | `formal` | 17 to 20 |
+| top-level coverage build | `coverage`, `test` | 13.0 |
+| 11 unit coverage builds and 150 unit runs | `coverage`, `test` | 4.0 |
+| 467 top-level runs in the coverage build | `coverage`, `test` | 64.0 |
+| mutants, 26 runs and 4 proofs | `mutants` | 20.4 |
+| whole CI run, measured | `bash .ci/run` | 104.0 |
 
-Every Verilator build of a make run compiles through `ccache` when it is
-installed, with the cache in `build/ccache`, so CI starts it empty. The
-unit benches then compile the Verilator runtime once, and a mutant copy
-compiles only the files its fault changed.
+Most of the CPU goes into the top-level runs. In the two that were
+profiled, about 40% of the time was spent in two functions of the Abort
+checker (`tn_abort_chk`), which
+walks all 1,024 tags several times in every cycle. Every Verilator build of
+a make run compiles through `ccache` when it is installed, with the cache
+in `build/ccache`, so CI starts it empty and the unit benches compile the
+Verilator runtime once. A mutant copy is verilated as `rtl/`, so only the
+model files its fault changed are compiled again.
 
 When `coverage` and `test` are both goals, as in CI, the pass or fail of
 every test comes from the coverage-instrumented build. `make test` alone
@@ -162,7 +163,7 @@ uniform from 200 to 1,000 cycles in every top-level test.
 | fetch, PRP, DMA clock enables at 20,000 4 KiB reads/s on one queue | 0.07%, 0.04%, 0.72% of cycles | at most 2% of cycles | `test` (low_rate_power) |
 | doorbell to a quiesced instance to SQE read | 22 cycles | within 48 cycles | `test` (qchan_wake_latency) |
 | SymbiYosys tasks at 4 queues and 16 tags | 25 of 25 pass: 6 proofs for every depth, 8 bounded at 8 to 16 cycles, 11 covers | the first three invariants proved | `formal` |
-| RTL line and branch coverage | 98.9%, 98.5% | 90% of lines and branches | `coverage` |
+| RTL line and branch coverage | 98.9%, 98.6% | 90% of lines and branches | `coverage` |
 | cover points hit | 47 of 47 | all | `coverage` |
 | worst setup slack, slow corner, before placement | +176.1 ps, no failing endpoint | 0 | `synth` |
 | cells, area (macros included) | 328,051, 99,545 um2 | | `synth` |
@@ -178,8 +179,9 @@ The `synth`, `gl_reset_check` and `gl_test` figures come from the final
 RTL of this release.
 
 The random top-level tests were also run over new seeds outside CI with
-`make sweep`, which builds the top level with Verilator's
-`--x-initial-edge`. Every failure of mix_random and mix_random_x3 is the
+`make sweep`. That sweep ran on the testbench before its reset at time
+zero, so its build added Verilator's `--x-initial-edge`, and on the
+coalescing model before it compared states by their deadlines. Every failure of mix_random and mix_random_x3 is the
 coalescing-model limit listed under Known issues ("more than 4096 states"),
 which stops the run, so the rest of those runs was not judged. No run failed
 any other check. The failures of mbox_misuse_mix and of
@@ -222,8 +224,11 @@ and constraints:
 | tn_cmd part cmd_core (reduced sizes) | 27,182 | 4,932 | 27,582 | 0 | +73.0, +477.1 ps | +76.9, +10.8 ps | `pnr` (pnr-cmd_core) |
 | tn_prp | 27,654 | 4,667 | 26,845 | 0 | +130.4, +614.9 ps | +84.2, +12.4 ps | `pnr` (pnr-prp) |
 | tn_sqf | 24,939 | 7,602 | 24,732 | 0 | +50.5, +618.7 ps | +71.6, +16.2 ps | `pnr` (pnr-sqf) |
+| tn_hif part hif_core | 29,876 | 7,988 | 29,332 | 0 | +37.9, +514.7 ps | +79.4, +9.7 ps | `pnr` (pnr-hif_core) |
 | tn_hif part hif_wr | 7,293 | 877 | 7,940 | 0 | +423.6, +627.3 ps | +94.0, +41.4 ps | `pnr` (pnr-hif_wr) |
 | tn_dma part dma_core | 6,677 | 1,955 | 6,493 | 0 | +526.3, +671.0 ps | +91.5, +33.8 ps | `pnr` (pnr-dma_core) |
+| tn_dma part dma_h2c | 29,555 | 4,964 | 28,577 | 0 | +330.1, +585.6 ps | +76.4, +7.9 ps | `pnr` (pnr-dma_h2c) |
+| tn_dma part dma_c2h | 21,685 | 3,919 | 21,196 | 0 | +223.8, +533.6 ps | +75.6, +6.4 ps | `pnr` (pnr-dma_c2h) |
 
 tn_qtab and tn_cmd are laid out at the reduced sizes (`TN_SMALL`, 4 queues
 and 16 tags), because at full size (58,000 and 71,000 cells) they are past
@@ -234,19 +239,23 @@ of tn_cmd, and the paths between the parts are timed by `synth`. tn_hif and
 tn_dma (about 52,000 cells each) are laid out in three parts each from the
 same configuration and SDC: tn_hif as the write side, the read buffer of
 tn_dma and the rest, tn_dma as its two movers and the rest (Parts of tn_hif
-and tn_dma). `pnr-hif` and `pnr-dma` still lay out the whole unit. The
-parts of tn_hif and tn_dma have been synthesized, floorplanned and
-pin-placed, and hif_wr and dma_core have passed.
+and tn_dma). `pnr-hif` and `pnr-dma` still lay out the whole unit.
+dma_h2c passed at its second attempt, with a hold repair margin of 20 ps
+as tn_prp has. hif_rbuf, the read buffer of tn_dma (40 register files), has
+not passed in three attempts (Synthesis and layout, Layout).
 
-Release 1.0 is not named. The criterion still open is `make pnr` of
-four of the six parts of tn_hif and tn_dma (hif_core, hif_rbuf, dma_h2c
-and dma_c2h) on this release's RTL and constraints.
+Release 1.0 is not named. Every other criterion is met on this release's
+RTL: every other unit and part passes `make pnr`, `make synth` has no
+failing endpoint, `gl_reset_check` and `gl_test` pass, `.ci/run` passes,
+and the known issues hold no data corruption, hang, lost or duplicated
+completion or protocol violation at a port. The criterion still open is
+`make pnr` of the hif_rbuf part of tn_hif.
 
 ## Known issues
 
 | issue | reason |
 | --- | --- |
-| `make pnr` has not passed for tn_dma and tn_hif on this release's RTL and constraints. | The RTL of tn_hif (host W rule, stray checks) and tn_dma (dgo queue, carry per read tracker) changed in this release. A whole-unit layout of either needs about three and a half hours and most of the machine's memory in detailed routing, so they are now laid out in parts (5,300 to 27,700 cells each after synthesis), which have been floorplanned, and of which hif_wr and dma_core have passed. Synthesis and layout (Layout) gives each unit's figures. |
+| `make pnr` has not passed for the hif_rbuf part of tn_hif (the read buffer of tn_dma, 40 register files and about 8,000 cells). | At 40% utilization, detailed placement left 49 buffers unplaced between the tiles. With a 4 um halo the macro placer found no placement. At 30%, global routing ended with 94 overflowed edges in the channels between the tiles. Synthesis and layout (Layout) gives the figures of each attempt. |
 | The gate-level top-level test (`make gl_test`) starts every flop without reset and every RAM macro at 0 (or 1), not unknown. | With those flops unknown, the synthesized cone of the DMA read planner's offset turns unknown at its first load although the RTL selects a known value. With the macros unknown, the load of the admin CQ reads an unwritten table entry, and the synthesized cone of the new phase bit, which the RTL sets to 1 whatever was read, turns unknown and reaches the CQE. The test passes from 0 and from 1 alike (Synthesis and layout, Gate-level top-level test). The reset from unknown state is checked by `gl_reset_check`. |
 | In tn_irq_coal and tn_cmd_mbox, control state is still computed from storage without a reset, behind a select. Some inputs of tn_sqf (the reserve reply of tn_qtab, the read beats of tn_hif, the tag releases of tn_cq) also come from storage without a reset in those units. | `gl_reset_check` finds every control output and every flop with reset known after reset on this release's netlist, but another synthesis may merge a select into the logic behind it. tn_sqf now resets every field of its own storage that reaches its control state (404 more reset flops). Synthesis and layout (Control state from unwritten storage) lists each case. |
 | A queued MSI-X message dropped because its vector was masked, followed by a CQE on the same vector after the unmask, can give one extra message for that vector. | The drop sets the PBA bit and the release after the unmask sends one message as well as the new CQE's. A message is never lost, and the host finds the CQ entries either way. |
@@ -272,3 +281,4 @@ and dma_c2h) on this release's RTL and constraints.
 | The specification bounds the host write queue at four writes but does not give its admission rule, and with AWREADY held the queue was seen to take fewer (a third CQE is refused behind two CQEs, a CQE behind two data bursts). | No test can build a full queue from the ports, so `msix_mask_withdraw` builds the wait for the host write queue from two queued releases, which the specification's limit of two waiting messages covers. |
 | `errmix_stray_ar_held` cannot tell from the ports whether a stray R beat met a read that the block had granted and not yet shown on AR. | Grants are not seen at the ports. Its figure `ahead_of_ar` counts the strays whose ID came out on AR before AR next went idle, an upper bound on those meetings (6, 6 and 5 of 32 strays on suite seeds 1, 2 and 3 in `test`). `stray_before_ar` and the unit test `hif/ar_stray` make the meeting on purpose with the read whose AR is presented. |
 | In retention, tn_top allows tn_irq to stay busy once an MSI-X pin has moved, which is its wake path, so a tn_irq busy left high by a fault after such a move is not caught. | The other units must be idle and not busy in every retention cycle (UnitsIdleInRetention, UnitsNotBusyInRetention). |
+| A clean `.ci/run` takes 104.0 CPU minutes, above the aim of 100 (`bash .ci/run`, beside two layouts). | Two attempts cut repeated builds (one compiler cache for the run, mutant copies verilated as `rtl/` so that unchanged model files keep their objects) and brought it down from 151. Most of what is left is the top-level runs in the coverage build, where the Abort checker walks all 1,024 tags several times a cycle. Computing its sums only when a hit or an arming needs them is the next step, after which its formal tasks must be run again. On a 2-core machine its CPU alone needs at least 52 minutes of wall time, inside the CI limit of two hours. |

@@ -81,13 +81,15 @@ ifeq ($(TN_PART),cmd_dec)
 endif
 # The read buffer part is 40 register files and little logic. At 40% the
 # channels between the tiles were too narrow for the buffers on the tile
-# pins, and detailed placement left 49 of them unplaced (DPL-0036).
+# pins, and detailed placement left 49 of them unplaced (DPL-0036). At 30%
+# with the 2 um halo, global routing still overflowed (94 edges).
 ifeq ($(TN_PART),hif_rbuf)
   export CORE_UTILIZATION ?= 30
+  export MACRO_PLACE_HALO ?= 4 4
 endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO ?= 2 2
 
 # Hold is repaired after clock tree synthesis and again after global routing,
 # and detailed routing still takes a picosecond or two from short paths, so

@@ -226,6 +226,7 @@ and constraints:
 | tn_sqf | 24,939 | 7,602 | 24,732 | 0 | +50.5, +618.7 ps | +71.6, +16.2 ps | `pnr` (pnr-sqf) |
 | tn_hif part hif_core | 29,876 | 7,988 | 29,332 | 0 | +37.9, +514.7 ps | +79.4, +9.7 ps | `pnr` (pnr-hif_core) |
 | tn_hif part hif_wr | 7,293 | 877 | 7,940 | 0 | +423.6, +627.3 ps | +94.0, +41.4 ps | `pnr` (pnr-hif_wr) |
+| tn_hif part hif_rbuf | 27,365 | 13,018 | 16,471 | 0 | +445.3, +628.6 ps | +94.3, +27.0 ps | `pnr` (pnr-hif_rbuf) |
 | tn_dma part dma_core | 6,677 | 1,955 | 6,493 | 0 | +526.3, +671.0 ps | +91.5, +33.8 ps | `pnr` (pnr-dma_core) |
 | tn_dma part dma_h2c | 29,555 | 4,964 | 28,577 | 0 | +330.1, +585.6 ps | +76.4, +7.9 ps | `pnr` (pnr-dma_h2c) |
 | tn_dma part dma_c2h | 21,685 | 3,919 | 21,196 | 0 | +223.8, +533.6 ps | +75.6, +6.4 ps | `pnr` (pnr-dma_c2h) |
@@ -241,21 +242,21 @@ same configuration and SDC: tn_hif as the write side, the read buffer of
 tn_dma and the rest, tn_dma as its two movers and the rest (Parts of tn_hif
 and tn_dma). `pnr-hif` and `pnr-dma` still lay out the whole unit.
 dma_h2c passed at its second attempt, with a hold repair margin of 20 ps
-as tn_prp has. hif_rbuf, the read buffer of tn_dma (40 register files), has
-not passed in three attempts (Synthesis and layout, Layout).
+as tn_prp has, and hif_rbuf, the read buffer of tn_dma (40 register
+files), at its fourth, at 30% utilization with a 4 um macro halo (Synthesis
+and layout, Layout).
 
-Release 1.0 is not named. Every other criterion is met on this release's
-RTL: every other unit and part passes `make pnr`, `make synth` has no
-failing endpoint, `gl_reset_check` and `gl_test` pass, `.ci/run` passes,
-and the known issues hold no data corruption, hang, lost or duplicated
-completion or protocol violation at a port. The criterion still open is
-`make pnr` of the hif_rbuf part of tn_hif.
+This is release 1.0. Every unit passes `make pnr` on its RTL, whole or in
+the parts listed above (tn_qtab and tn_cmd at the reduced sizes), `make
+synth` times the full design with no failing endpoint, `gl_reset_check` and
+`gl_test` pass on its netlist, `.ci/run` passes, and the known issues hold
+no data corruption, hang, lost or duplicated completion or protocol
+violation at a port. The results above are those of release 1.0.
 
 ## Known issues
 
 | issue | reason |
 | --- | --- |
-| `make pnr` has not passed for the hif_rbuf part of tn_hif (the read buffer of tn_dma, 40 register files and about 8,000 cells). | At 40% utilization, detailed placement left 49 buffers unplaced between the tiles. With a 4 um halo the macro placer found no placement. At 30%, global routing ended with 94 overflowed edges in the channels between the tiles. Synthesis and layout (Layout) gives the figures of each attempt. |
 | The gate-level top-level test (`make gl_test`) starts every flop without reset and every RAM macro at 0 (or 1), not unknown. | With those flops unknown, the synthesized cone of the DMA read planner's offset turns unknown at its first load although the RTL selects a known value. With the macros unknown, the load of the admin CQ reads an unwritten table entry, and the synthesized cone of the new phase bit, which the RTL sets to 1 whatever was read, turns unknown and reaches the CQE. The test passes from 0 and from 1 alike (Synthesis and layout, Gate-level top-level test). The reset from unknown state is checked by `gl_reset_check`. |
 | In tn_irq_coal and tn_cmd_mbox, control state is still computed from storage without a reset, behind a select. Some inputs of tn_sqf (the reserve reply of tn_qtab, the read beats of tn_hif, the tag releases of tn_cq) also come from storage without a reset in those units. | `gl_reset_check` finds every control output and every flop with reset known after reset on this release's netlist, but another synthesis may merge a select into the logic behind it. tn_sqf now resets every field of its own storage that reaches its control state (404 more reset flops). Synthesis and layout (Control state from unwritten storage) lists each case. |
 | A queued MSI-X message dropped because its vector was masked, followed by a CQE on the same vector after the unmask, can give one extra message for that vector. | The drop sets the PBA bit and the release after the unmask sends one message as well as the new CQE's. A message is never lost, and the host finds the CQ entries either way. |

@@ -258,7 +258,7 @@ module tn_top
   logic dmac_valid, dmac_ready;
   dma_chunk_t dmac;
   logic dgo_valid, dgo_ready;
-  slot_t dgo;
+  dma_go_t dgo;
   logic devt_valid, devt_ready;
   dma_evt_t devt;
 

@@ -47,7 +47,7 @@ module tn_cmd
     output dma_chunk_t                    dmac_o,
     output logic                          dgo_valid_o,
     input  logic                          dgo_ready_i,
-    output slot_t                         dgo_o,
+    output dma_go_t                       dgo_o,
     input  logic                          devt_valid_i,
     output logic                          devt_ready_o,
     input  dma_evt_t                      devt_i,
@@ -585,7 +585,8 @@ module tn_cmd
 
   assign dgo_pick_disp = dgo_locked_q ? dgo_lock_disp_q : !resp_dgo_valid;
   assign dgo_valid_o = dgo_pick_disp ? disp_dgo_valid : resp_dgo_valid;
-  assign dgo_o = dgo_pick_disp ? disp_dgo : resp_dgo;
+  assign dgo_o.slot = dgo_pick_disp ? disp_dgo : resp_dgo;
+  assign dgo_o.drop = 1'b0;
   assign disp_dgo_ready = dgo_pick_disp && dgo_ready_i;
   assign resp_dgo_ready = !dgo_pick_disp && dgo_ready_i;
 

@@ -417,6 +417,8 @@ module tn_cmd_disp
       dmac_q.h2c <= chunk_h2c;
       dmac_q.seg0 <= prpc_i.seg0;
       dmac_q.seg1 <= prpc_i.seg1;
+      dmac_q.more <= 1'b0;
+      dmac_q.status <= STATUS_OK;
       dmac_q.buf_addr <= (job_i.kind == K_FW) ? job_i.buf_addr
           : {slot_page_i + (BADDR_W - PAGE_SHIFT)'(slot_i), 12'd0};
     end

@@ -174,7 +174,7 @@ module tn_cmd_prep
     job_d.h2c = read_xfer_q.h2c;
     job_d.xfer_seq = read_xfer_q.seq;
 
-    prp_d = '{tag: job_d.tag, prp1: prp1, prp2: prp2, offset: '0, length: '0, total: '0};
+    prp_d = '{tag: job_d.tag, prp1: prp1, prp2: prp2, offset: '0, length: '0, total: '0, sgl: 1'b0};
     needs_prp_d = 1'b1;
 
     case (job_d.kind)

@@ -20,7 +20,7 @@ module tn_dma
     input  dma_chunk_t dmac_i,
     input  logic       dgo_valid_i,
     output logic       dgo_ready_o,
-    input  slot_t      dgo_i,
+    input  dma_go_t    dgo_i,
     output logic       devt_valid_o,
     input  logic       devt_ready_i,
     output dma_evt_t   devt_o,
@@ -139,7 +139,7 @@ module tn_dma
       .clr_i      (clr_i),
       .in_valid_i (dgo_valid_i),
       .in_ready_o (dgo_ready_o),
-      .in_data_i  (dgo_i),
+      .in_data_i  (dgo_i.slot),
       .out_valid_o(go_queue_valid),
       .out_ready_i(go_take),
       .out_data_o (go_queue_slot),
@@ -320,7 +320,7 @@ module tn_dma
   `TN_ASSERT_HANDSHAKE(DevtStable, devt_valid_o, devt_ready_i, devt_o, clk_i, rst_ni && !clr_i)
   `TN_ASSERT_KNOWN_IF(DmacKnown, dmac_valid_i, dmac_i, clk_i, rst_ni)
   `TN_ASSERT_IMPL(DmacSlotInRange, dmac_valid_i, int'(dmac_i.slot) < int'(NUM_SLOTS), clk_i, rst_ni)
-  `TN_ASSERT_IMPL(DgoSlotInRange, dgo_valid_i, int'(dgo_i) < int'(NUM_SLOTS), clk_i, rst_ni)
+  `TN_ASSERT_IMPL(DgoSlotInRange, dgo_valid_i, int'(dgo_i.slot) < int'(NUM_SLOTS), clk_i, rst_ni)
   `TN_ASSERT_IMPL(DgoQueueHasRoom, dgo_valid_i, dgo_ready_o, clk_i, rst_ni)
   `TN_ASSERT_IMPL(DmacChunkFits, dmac_valid_i,
                   14'(dmac_i.seg0.len) + 14'(dmac_i.seg1.len) <= 14'(PAGE_BYTES), clk_i, rst_ni)

@@ -499,12 +499,14 @@ module tn_dma_c2h
     if ((hwr_take || ready_drop) && ready_burst.chunk_last) begin
       evt_q.slot <= ready_burst.slot;
       evt_q.h2c <= 1'b0;
+      evt_q.drop <= 1'b0;
       evt_q.status <= (ready_burst.err || ready_drop) ? mk_status(
           SCT_GENERIC, SC_INTERNAL_ERROR, 1'b0
       ) : STATUS_OK;
     end else if (skip_last) begin
       evt_q.slot <= burst_q.slot;
       evt_q.h2c <= 1'b0;
+      evt_q.drop <= 1'b0;
       evt_q.status <= mk_status(SCT_GENERIC, SC_INTERNAL_ERROR, 1'b0);
     end
   end

@@ -505,6 +505,7 @@ module tn_dma_h2c
     if (evt_load) begin
       evt_q.slot <= chunk_slot_q[chunk_done_idx];
       evt_q.h2c  <= 1'b1;
+      evt_q.drop <= 1'b0;
       case (chunk_err_q[chunk_done_idx])
         ERR_XFER: evt_q.status <= mk_status(SCT_GENERIC, SC_DATA_XFER_ERROR, 1'b0);
         ERR_INTERNAL: evt_q.status <= mk_status(SCT_GENERIC, SC_INTERNAL_ERROR, 1'b0);

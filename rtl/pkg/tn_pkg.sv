@@ -125,6 +125,10 @@ package tn_pkg;
   localparam logic [7:0] SC_ABORT_REQUESTED = 8'h07;
   localparam logic [7:0] SC_ABORT_SQ_DELETED = 8'h08;
   localparam logic [7:0] SC_INVALID_NS_FORMAT = 8'h0b;
+  localparam logic [7:0] SC_SGL_SEG_INVALID = 8'h0d;
+  localparam logic [7:0] SC_SGL_COUNT_INVALID = 8'h0e;
+  localparam logic [7:0] SC_SGL_LENGTH_INVALID = 8'h0f;
+  localparam logic [7:0] SC_SGL_TYPE_INVALID = 8'h11;
   localparam logic [7:0] SC_PRP_OFFSET_INVALID = 8'h13;
   localparam logic [7:0] SC_LBA_OUT_OF_RANGE = 8'h80;
   // Command specific status
@@ -388,6 +392,8 @@ package tn_pkg;
   // ------------------------------------------------------------------
   // PRP translation and data movement
   // ------------------------------------------------------------------
+  // With sgl set, prp1 and prp2 hold SGL1 (address, then length and
+  // identifier)
   typedef struct packed {
     tag_t   tag;
     haddr_t prp1;
@@ -395,6 +401,7 @@ package tn_pkg;
     xlen_t  offset;
     xlen_t  length;
     xlen_t  total;
+    logic   sgl;
   } prp_req_t;
 
   typedef struct packed {
@@ -408,23 +415,47 @@ package tn_pkg;
     hseg_t   seg1;
     status_t status;
     logic    last;
+    logic    more;
   } prp_chunk_t;
 
+  // A chunk is one piece, or several with more set on all but the last.
+  // A closing piece has more clear, no segments and an error status.
   typedef struct packed {
-    slot_t  slot;
-    tag_t   tag;
-    chunk_t chunk;
-    logic   h2c;
-    hseg_t  seg0;
-    hseg_t  seg1;
-    baddr_t buf_addr;
+    slot_t   slot;
+    tag_t    tag;
+    chunk_t  chunk;
+    logic    h2c;
+    hseg_t   seg0;
+    hseg_t   seg1;
+    baddr_t  buf_addr;
+    logic    more;
+    status_t status;
   } dma_chunk_t;
+
+  // Start the move of a filled c2h slot, or drop the slot without a move
+  typedef struct packed {
+    slot_t slot;
+    logic  drop;
+  } dma_go_t;
 
   typedef struct packed {
     slot_t   slot;
     logic    h2c;
     status_t status;
+    logic    drop;
   } dma_evt_t;
+
+  // SGL descriptor identifier, byte 15 of a descriptor
+  typedef enum logic [3:0] {
+    SGL_DATA_BLOCK   = 4'h0,
+    SGL_BIT_BUCKET   = 4'h1,
+    SGL_SEGMENT      = 4'h2,
+    SGL_LAST_SEGMENT = 4'h3
+  } sgl_type_e;
+
+  // Identify Controller SGLS: dword granular data blocks, and an SGL
+  // longer than the transfer is accepted
+  localparam logic [31:0] SGL_SUPPORT = 32'h0004_0002;
 
   // ------------------------------------------------------------------
   // Host AXI clients (tn_hif)

@@ -431,6 +431,7 @@ module tn_prp
           out_d.seg1.len = len1_q;
           out_d.status = STATUS_OK;
           out_d.last = (chunk_end_q == end_q[h]);
+          out_d.more = 1'b0;
           emit_state_d = E_OUT;
         end
       end
@@ -467,6 +468,7 @@ module tn_prp
           out_d.seg1 = '0;
           out_d.status = final_q;
           out_d.last = 1'b1;
+          out_d.more = 1'b0;
           emit_state_d = E_OUT;
         end
       end

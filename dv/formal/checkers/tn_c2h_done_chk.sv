@@ -23,7 +23,7 @@ module tn_c2h_done_chk
     input dma_chunk_t dmac_i,
     input logic       dgo_valid_i,
     input logic       dgo_ready_i,
-    input slot_t      dgo_i,
+    input dma_go_t    dgo_i,
     input logic       devt_valid_i,
     input logic       devt_ready_i,
     input dma_evt_t   devt_i,
@@ -93,8 +93,8 @@ module tn_c2h_done_chk
     end
     if (dgo_fire) begin
       if (count_d < (DEPTH_W + 1)'(DEPTH)) begin
-        slot_d[count_d[DEPTH_W-1:0]] = dgo_i;
-        owed_d[count_d[DEPTH_W-1:0]] = need_q[SIDX_W'(dgo_i)];
+        slot_d[count_d[DEPTH_W-1:0]] = dgo_i.slot;
+        owed_d[count_d[DEPTH_W-1:0]] = need_q[SIDX_W'(dgo_i.slot)];
         count_d = count_d + 1'b1;
       end else begin
         overflow = 1'b1;

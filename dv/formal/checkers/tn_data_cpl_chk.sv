@@ -17,7 +17,7 @@ module tn_data_cpl_chk
     input dma_chunk_t dmac_i,
     input logic       dgo_valid_i,
     input logic       dgo_ready_i,
-    input slot_t      dgo_i,
+    input dma_go_t    dgo_i,
     input logic       devt_valid_i,
     input logic       devt_ready_i,
     input dma_evt_t   devt_i,
@@ -49,7 +49,7 @@ module tn_data_cpl_chk
         moving_q[SIDX_W'(devt_i.slot)] <= 1'b0;
       end
       if (dgo_fire) begin
-        moving_q[SIDX_W'(dgo_i)] <= 1'b1;
+        moving_q[SIDX_W'(dgo_i.slot)] <= 1'b1;
       end
     end
   end

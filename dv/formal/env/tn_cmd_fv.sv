@@ -64,7 +64,7 @@ module tn_cmd_fv
   tag_t prp_skip;
   logic dmac_valid, dgo_valid, devt_ready;
   dma_chunk_t dmac;
-  slot_t dgo;
+  dma_go_t dgo;
   logic be_desc_valid, be_rsp_ready;
   be_desc_t be_desc;
   logic cancel_valid;
@@ -337,7 +337,7 @@ module tn_cmd_fv
   assign dgo_fire = dgo_valid && dgo_ready_i;
   assign devt_fire = devt_valid_i && devt_ready;
   assign devt_idx = devt_slot_i[SIDX_W-1:0];
-  assign devt = '{slot: devt_slot_i, h2c: fill_q[devt_idx], status: devt_status_i};
+  assign devt = '{slot: devt_slot_i, h2c: fill_q[devt_idx], status: devt_status_i, drop: 1'b0};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -354,8 +354,8 @@ module tn_cmd_fv
         sent_q[devt_idx] <= 1'b0;
       end
       if (dgo_fire) begin
-        go_wait_q[SIDX_W'(dgo)] <= 1'b0;
-        sent_q[SIDX_W'(dgo)] <= 1'b1;
+        go_wait_q[SIDX_W'(dgo.slot)] <= 1'b0;
+        sent_q[SIDX_W'(dgo.slot)] <= 1'b1;
       end
       if (dmac_fire) begin
         if (dmac.h2c) begin

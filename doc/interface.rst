@@ -23,7 +23,7 @@ Command tags               1,024    Tags 0 to 15 serve the admin SQ only
 MSI-X vectors              129
 Namespaces                 32       NSID 1 to 32
 Buffer slots               128      4 KiB each (firmware sets the count)
-Host read IDs              64       4 kept for SQE and PRP list reads
+Host read IDs              64       4 kept for SQE, PRP list and SGL reads
 Maximum transfer           2 MiB    MDTS = 9 with a 4 KiB page
 Queue size                 65,536   CAP.MQES = 0xFFFF
 Abort slots                4
@@ -42,6 +42,8 @@ not change.
 .. include:: interface/backend.rst
 
 .. include:: interface/status.rst
+
+.. include:: interface/sgl.rst
 
 .. include:: interface/ordering.rst
 

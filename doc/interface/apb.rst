@@ -48,6 +48,8 @@ Offset   Name          Access  Reset        Fields
                                             (reset 256)
 0x02C    CSTS_VIEW     RO      0            Copy of CSTS
 0x030    CC_VIEW       RO      0            Copy of CC
+0x034    SGL_SUPPORT   RO      0x00040002   SGLS value for Identify Controller (SGL
+                                            data pointers)
 =======  ============  ======  ===========  ===============================================
 
 EVT_STATUS bits: 0 invalid doorbell, 1 admin command queued in the mailbox,

@@ -53,28 +53,39 @@ qop        cmd, qtab    qop_req_t     Create I/O SQ or CQ after the field
                                       not exist).
 prp        cmd, prp     prp_req_t     One request per command with data, or
                                       per firmware transfer, in dispatch
-                                      order.
-prpc       prp, cmd     prp_chunk_t   One record per 4 KiB chunk of the
-                                      request, in order, with up to two host
-                                      segments. ``last`` marks the request's
-                                      final record. A bad status ends the
-                                      request.
+                                      order. ``sgl`` set means prp1 and prp2
+                                      hold SGL1.
+prpc       prp, cmd     prp_chunk_t   Records of each 4 KiB chunk of the
+                                      request, in order, each with up to
+                                      two host segments. ``more`` says that
+                                      another record of the same chunk
+                                      follows (SGL only). ``last`` marks the
+                                      request's final record. A bad status
+                                      ends the request.
 prp_skip   cmd, prp     tag_t         The request at the head of prpc is
                                       abandoned. tn_prp sends one final
                                       record with ``last`` once none of its
-                                      list reads is outstanding.
-dmac       cmd, dma     dma_chunk_t   A chunk with its slot, buffer address
-                                      and host segments. h2c = host to
-                                      buffer.
-dgo        cmd, dma     slot_t        Start the buffer to host move of a c2h
-                                      chunk. tn_dma takes it in the cycle it
-                                      is valid (one queued move per slot),
-                                      so a back-end response never waits
-                                      for the data mover.
-devt       dma, cmd     dma_evt_t     h2c: the slot is filled (all buffer
-                                      writes answered, all host reads
+                                      list or segment reads is outstanding.
+dmac       cmd, dma     dma_chunk_t   One piece of a chunk: slot, buffer
+                                      address of the piece's first byte,
+                                      host segments, and ``more`` on every
+                                      piece but the chunk's last. A closing
+                                      piece ends a chunk cut short. h2c =
+                                      host to buffer.
+dgo        cmd, dma     dma_go_t      Start the buffer to host move of a
+                                      filled c2h slot, or with ``drop`` free
+                                      the slot's pieces without a move.
+                                      tn_dma takes it in the cycle it is
+                                      valid (one queued move or drop per
+                                      slot), so a back-end response never
+                                      waits for the data mover.
+devt       dma, cmd     dma_evt_t     One event per chunk, after all of its
+                                      pieces. h2c: the slot is filled (all
+                                      buffer writes answered, all host reads
                                       returned). c2h: the last host burst is
                                       issued and every buffer read returned.
+                                      With ``drop``: the slot's drop is done
+                                      and the slot may be reused.
 cancel     cmd, ctl     tag_t         Cancel-one for an aborted command.
                                       tn_ctl puts it on ``be_cancel_o``.
                                       The command completes only after
@@ -144,3 +155,37 @@ Rules the channel table leaves out:
 - Reserved bits of a queue-table word read as zero, and a write to a
   read-only field is ignored without PSLVERR. An SQ's outstanding count is
   at most the I/O tag count.
+
+Chunk pieces
+~~~~~~~~~~~~
+
+A PRP chunk is always one record and one dmac piece. An SGL chunk made of
+several data blocks can take several records, because a record carries at
+most two host segments, and tn_cmd sends each record as one dmac piece of
+the chunk's slot. The piece's ``buf_addr`` is the slot address plus the
+chunk bytes of the pieces before it. Every piece but the chunk's last has
+``more`` set. Pieces other than a closing piece carry success status.
+
+These rules hold on the dmac, dgo and devt channels:
+
+- The pieces of one chunk are sent back to back, with no piece of another
+  chunk between them, so tn_dma has at most one chunk part way in.
+- A read chunk's back-end descriptor is sent only after tn_dma has taken the
+  chunk's last piece, so a ``dgo`` never names a slot that is still being
+  entered.
+- When an error record ends a request part way through a chunk, tn_cmd sends
+  a closing piece for that chunk: ``more`` clear, both segment lengths zero
+  and the error status. tn_dma ends an h2c chunk with one devt of that
+  status once the host reads of its earlier pieces are back and their buffer
+  writes answered. A c2h chunk so closed gets a drop.
+- Every c2h slot that tn_dma has taken a piece for ends with exactly one
+  ``dgo``, either a move or a drop. A slot released without a move (an error
+  or cancelled back-end response, a good response after dispatch stopped, or
+  a chunk cut short) gets a drop, and tn_cmd reuses the slot only after the
+  devt with ``drop`` for it.
+- A c2h chunk's further pieces wait in a pool of 512 pieces, enough for a
+  chunk of 1,024 four-byte data blocks. dmac waits while the pool is full.
+- While ``move_en_i`` is low, tn_dma takes every dmac piece at once and drops
+  it, and owes no devt for it. A drop on dgo is answered by its devt
+  whatever ``move_en_i`` is. The controller clear empties the pool and ends
+  every move, drop and event still owed.

@@ -27,7 +27,7 @@ except that the CQEs of one CQ are written in slot order.
 Host reads
 ~~~~~~~~~~
 
-SQE fetches, PRP list reads and data reads share the read channel of the
+SQE fetches, PRP list reads, SGL segment reads and data reads share the read channel of the
 host AXI4 master. R is back-pressured only by reset. ``m_host_rready_o``
 rises at the third ``clk_i`` edge after ``rst_ni`` rises, which is the first
 edge after the internal reset ends, and is high in every cycle from then on.

@@ -19,13 +19,13 @@ Order  Check                                               Commands            S
 =====  ==================================================  ==================  ==========================
 1      Opcode not 00h, 01h, 02h, 08h or 09h                all                 0/01h Invalid Command
                                                                                Opcode
-2      FUSE or PSDT not 00b                                all                 0/02h Invalid Field in
+2      FUSE not 00b, or PSDT 11b                           all                 0/02h Invalid Field in
                                                                                Command
 3      NSID not 1 to 32, or the namespace is inactive      all                 0/0Bh Invalid Namespace
        (Flush may also use FFFFFFFFh)                                          or Format
 4      (NLB + 1) times the block size above 2 MiB          Read, Write         0/02h Invalid Field in
                                                                                Command
-5      PRP1 not dword aligned                              Read, Write, DSM    0/13h PRP Offset Invalid
+5      PRP1 not dword aligned, with PSDT 00b               Read, Write, DSM    0/13h PRP Offset Invalid
 6      SLBA + NLB + 1 above the namespace size, summed     Read, Write, Write  0/80h LBA Out of Range
        without overflow                                    Zeroes
 =====  ==================================================  ==================  ==========================
@@ -40,13 +40,15 @@ A command that passes decode can still fail while it runs:
 Event                                                            Status (SCT/SC)
 ===============================================================  ================================
 PRP list entry with a nonzero offset                             0/13h PRP Offset Invalid
-Poisoned, UR or CA completion on a PRP list read or a data read  0/04h Data Transfer Error
+Faulty SGL descriptor or too short an SGL (SGL data pointers)    0/11h, 0/0Eh, 0/0Dh or 0/0Fh
+Poisoned, UR or CA completion on a PRP list read, an SGL         0/04h Data Transfer Error
+segment read or a data read
 Buffer AXI response other than OKAY on one of its chunks         0/06h Internal Error
 Back-end response with a status other than success               That status, as the back end
                                                                  gave it
 Match of an armed Abort slot                                     0/07h Command Abort Requested
 Host reads stopped by an abrupt shutdown before the command's    0/06h Internal Error
-PRP list entries or write data were read
+PRP list entries, SGL segments or write data were read
 ===============================================================  ================================
 
 Only the first of these to reach the command counts. Its chunks already
@@ -76,7 +78,9 @@ Order  Check                                                Status (SCT/SC)
 =====  ===================================================  ===============================
 
 Every other admin command is answered by firmware through the mailbox,
-which sets the whole status field itself.
+which sets the whole status field itself. One with PSDT not 00b never
+reaches the mailbox and completes with 0/02h Invalid Field in Command (DNR
+set), because firmware transfers use PRPs only.
 
 Errors without a completion
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -185,7 +185,8 @@ These rules hold on the dmac, dgo and devt channels:
   devt with ``drop`` for it.
 - A c2h chunk's further pieces wait in a pool of 512 pieces, enough for a
   chunk of 1,024 four-byte data blocks. dmac waits while the pool is full.
-- While ``move_en_i`` is low, tn_dma takes every dmac piece at once and drops
-  it, and owes no devt for it. A drop on dgo is answered by its devt
-  whatever ``move_en_i`` is. The controller clear empties the pool and ends
+- While ``move_en_i`` is low, tn_dma takes every c2h piece at once and
+  drops it, and owes nothing for it. h2c pieces are taken as before, and
+  their chunk ends with an Internal Error devt. A drop on dgo is answered by
+  its devt whatever ``move_en_i`` is. The controller clear empties the pool and ends
   every move, drop and event still owed.

@@ -131,8 +131,14 @@
 #define TN_PWR 0x0028u
 #define TN_CSTS_VIEW 0x002Cu
 #define TN_CC_VIEW 0x0030u
+#define TN_SGL_SUPPORT 0x0034u
 
 #define TN_ID_VALUE 0x544E0100u
+
+/* SGL_SUPPORT, the SGLS value for Identify Controller */
+#define TN_SGL_SUPPORT_DWORD_GRANULAR 0x00000002u
+#define TN_SGL_SUPPORT_LONGER_SGL TN_BIT(18)
+#define TN_SGL_SUPPORT_VALUE 0x00040002u
 
 /* EVT_STATUS and EVT_ENABLE bits */
 #define TN_EVT_INV_DB TN_BIT(0)

@@ -50,7 +50,9 @@ APB side
 An APB transfer starts in its setup phase. Local registers and unmapped
 offsets finish at once, so PREADY is high in the first access cycle and a
 transfer takes the APB minimum of two cycles. Forwarded windows hold PREADY
-low until the owner answers. PREADY comes straight from a flop.
+low until the owner answers. PREADY comes straight from a flop. ID and
+SGL_SUPPORT are constants, the second one taken from tn_pkg, and like the
+other read-only globals they ignore a write without PSLVERR.
 
 EVT_STATUS collects the one-cycle event pulses from the units. A pulse wins
 over a W1C of the same bit in the same cycle, so no event is lost.

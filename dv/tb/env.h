@@ -40,6 +40,7 @@ constexpr uint32_t R_CAP = 0x00, R_VS = 0x08, R_CC = 0x14, R_CSTS = 0x1c, R_AQA 
 constexpr uint32_t F_ID = 0x000, F_EVT_STATUS = 0x004, F_EVT_ENABLE = 0x008, F_DBERR_INFO = 0x00c;
 constexpr uint32_t F_SLOT_BASE_LO = 0x010, F_SLOT_BASE_HI = 0x014, F_SLOT_COUNT = 0x018, F_ARB = 0x01c;
 constexpr uint32_t F_COAL = 0x020, F_COAL_TICK = 0x024, F_PWR = 0x028, F_CSTS_VIEW = 0x02c, F_CC_VIEW = 0x030;
+constexpr uint32_t F_SGL_SUPPORT = 0x034;
 constexpr uint32_t F_CTL_STATUS = 0x100, F_CTL_ACK = 0x104, F_CTL_FATAL = 0x108;
 constexpr uint32_t F_VEC_CD = 0x200, F_NS = 0x400;
 constexpr uint32_t F_MB_POP = 0x800, F_MB_SEL = 0x804, F_MB_HOLD = 0x808, F_MB_STATUS = 0x80c;

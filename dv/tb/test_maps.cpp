@@ -50,8 +50,9 @@ TB_TEST(apb_register_fields) {
   }
 
   // Read-only words ignore writes without PSLVERR; CTL_ACK and CTL_FATAL read 0
-  const uint32_t read_only[] = {F_ID, F_DBERR_INFO, F_CSTS_VIEW, F_CC_VIEW, F_CTL_STATUS, F_MB_STATUS, F_CTL_ACK,
-                                F_CTL_FATAL, f_sq(100, QF_DB), f_sq(100, QF_OUTSTANDING), f_cq(100, QF_HEAD)};
+  const uint32_t read_only[] = {F_ID, F_DBERR_INFO, F_CSTS_VIEW, F_CC_VIEW, F_SGL_SUPPORT, F_CTL_STATUS,
+                                F_MB_STATUS, F_CTL_ACK, F_CTL_FATAL, f_sq(100, QF_DB), f_sq(100, QF_OUTSTANDING),
+                                f_cq(100, QF_HEAD)};
   for (uint32_t addr : read_only) {
     auto before = co_await apb_op(env, false, addr);
     bool harmless = addr != F_CTL_ACK && addr != F_CTL_FATAL;
@@ -66,10 +67,12 @@ TB_TEST(apb_register_fields) {
   }
   uint32_t id = co_await env.apb.read(F_ID);
   TB_CHECK(id == 0x544e0100, "ID reads %08x", id);
+  uint32_t sgls = co_await env.apb.read(F_SGL_SUPPORT);
+  TB_CHECK(sgls == 0x00040002, "SGL_SUPPORT reads %08x", sgls);
 
   // Unmapped offsets answer PSLVERR and read zero, for reads and writes
   const uint32_t unmapped[] = {0x1000, 0x2000, 0x3000, 0x3ffc, 0x8000, 0xc000, 0xfffc,
-                               0x0034, 0x010c, 0x0214, 0x0600, 0x0880};
+                               0x0038, 0x00fc, 0x010c, 0x0214, 0x0600, 0x0880};
   for (uint32_t addr : unmapped) {
     auto w = co_await apb_op(env, true, addr, 0xffffffffu);
     auto r = co_await apb_op(env, false, addr);

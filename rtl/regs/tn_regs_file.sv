@@ -181,6 +181,7 @@ module tn_regs_file
       6'h0A:   fw_rdata_o = {pwr_idle_thr_q, 12'd0, pwr_hyst_q};
       6'h0B:   fw_rdata_o = 32'(csts_i);
       6'h0C:   fw_rdata_o = cc_view(cc_q);
+      6'h0D:   fw_rdata_o = SGL_SUPPORT;
       default: fw_err_o = 1'b1;
     endcase
   end

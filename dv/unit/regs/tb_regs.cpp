@@ -1,4 +1,4 @@
-// tn_regs unit testbench: the BAR0 doorbell path
+// tn_regs unit testbench: the BAR0 doorbell path and the read-only APB globals
 #include "Vtn_regs.h"
 #include "tb.h"
 
@@ -6,6 +6,14 @@ constexpr int DB_FIFO_DEPTH = 4;
 constexpr unsigned DB_BASE = 0x1000;
 constexpr unsigned DB_STRIDE = 4;
 constexpr unsigned QID_INVALID = 255;
+
+// Firmware globals
+constexpr unsigned APB_ID = 0x000;
+constexpr unsigned APB_SGL_SUPPORT = 0x034;
+constexpr unsigned APB_GLOBAL_WORDS = 14;
+constexpr unsigned APB_UNMAPPED = 0x038;
+constexpr uint32_t ID_VALUE = 0x544e0100;
+constexpr uint32_t SGL_SUPPORT_VALUE = 0x00040002;
 
 static const Layout L_DB{{"cq", 1}, {"qid", 8}, {"value", 16}};
 
@@ -19,6 +27,12 @@ struct Doorbell {
   bool cq() const { return index & 1; }
   unsigned qid() const { return index >= 512 ? QID_INVALID : index >> 1; }
   unsigned value() const { return data & 0xffff; }
+};
+
+struct ApbResult {
+  uint32_t rdata = 0;
+  bool err = false;
+  unsigned waits = 0;
 };
 
 struct Bench {
@@ -188,6 +202,38 @@ struct Bench {
     run.progress();
   }
 
+  // One APB transfer, setup phase then access phase until PREADY
+  ApbResult apb(bool write, unsigned addr, uint32_t data = 0) {
+    dut->apb_psel_i = 1;
+    dut->apb_penable_i = 0;
+    dut->apb_pwrite_i = write;
+    dut->apb_paddr_i = addr;
+    dut->apb_pwdata_i = write ? data : 0;
+    dut->apb_pstrb_i = 0xf;
+    step();
+
+    dut->apb_penable_i = 1;
+    ApbResult result;
+    for (;;) {
+      dut->eval();
+      bool ready = dut->apb_pready_o;
+      result.rdata = dut->apb_prdata_o;
+      result.err = dut->apb_pslverr_o;
+      step();
+      if (ready) break;
+      result.waits++;
+      if (result.waits > 16) {
+        run.error("APB %s of %03x got no PREADY in 16 cycles", write ? "write" : "read", addr);
+        break;
+      }
+    }
+
+    dut->apb_psel_i = 0;
+    dut->apb_penable_i = 0;
+    run.progress();
+    return result;
+  }
+
   void run_for(int cycles) {
     for (int i = 0; i < cycles; i++) step();
   }
@@ -265,6 +311,54 @@ void test_random(Bench& b, unsigned total) {
   }
 }
 
+// ID and SGL_SUPPORT hold their values through writes, which are answered
+// without PSLVERR and leave every other global alone
+void test_read_only(Bench& b) {
+  struct Word {
+    unsigned addr;
+    uint32_t value;
+    const char* name;
+  };
+  const Word words[] = {{APB_ID, ID_VALUE, "ID"}, {APB_SGL_SUPPORT, SGL_SUPPORT_VALUE, "SGL_SUPPORT"}};
+
+  auto read_globals = [&b] {
+    std::vector<uint32_t> values;
+    for (unsigned i = 0; i < APB_GLOBAL_WORDS; i++) values.push_back(b.apb(false, 4 * i).rdata);
+    return values;
+  };
+
+  // Values after reset
+  for (const Word& w : words) {
+    ApbResult r = b.apb(false, w.addr);
+    CHECK(b.run, !r.err && r.rdata == w.value, "%s reads %08x (PSLVERR %d) after reset, expected %08x", w.name,
+          r.rdata, r.err, w.value);
+    CHECK(b.run, r.waits == 0, "%s read took %u wait cycles, expected none", w.name, r.waits);
+  }
+  std::vector<uint32_t> before = read_globals();
+
+  // Writes ignored without PSLVERR
+  for (const Word& w : words)
+    for (uint32_t data : {0xffffffffu, 0u, ~w.value}) {
+      ApbResult wr = b.apb(true, w.addr, data);
+      CHECK(b.run, !wr.err && wr.waits == 0, "%s write of %08x: PSLVERR %d after %u wait cycles", w.name, data,
+            wr.err, wr.waits);
+      ApbResult rd = b.apb(false, w.addr);
+      CHECK(b.run, !rd.err && rd.rdata == w.value, "%s reads %08x (PSLVERR %d) after a write of %08x", w.name,
+            rd.rdata, rd.err, data);
+    }
+
+  std::vector<uint32_t> after = read_globals();
+  for (unsigned i = 0; i < APB_GLOBAL_WORDS; i++)
+    CHECK(b.run, after[i] == before[i], "APB %03x reads %08x after the read-only writes, %08x before", 4 * i,
+          after[i], before[i]);
+
+  // The next word is unmapped
+  ApbResult wr = b.apb(true, APB_UNMAPPED, 0xffffffffu);
+  ApbResult rd = b.apb(false, APB_UNMAPPED);
+  CHECK(b.run, wr.err && rd.err && rd.rdata == 0, "unmapped APB %03x: write PSLVERR %d, read PSLVERR %d data %08x",
+        APB_UNMAPPED, wr.err, rd.err, rd.rdata);
+}
+
 int main(int argc, char** argv) {
   Run run;
   run.test = "random";
@@ -278,6 +372,8 @@ int main(int argc, char** argv) {
     test_clear(b);
   } else if (t == "db_random") {
     test_random(b, 3000);
+  } else if (t == "apb_read_only") {
+    test_read_only(b);
   } else {
     run.error("unknown test %s", t.c_str());
   }

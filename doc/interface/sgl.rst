@@ -60,7 +60,7 @@ Errors
 ~~~~~~
 
 Each needed descriptor is checked in the order below, and the first check
-that fails gives the command's status. Every status has DNR set.
+that fails gives the command's status. Each of these statuses has DNR set.
 
 =====  ======================================================  ==========================
 Order  Check                                                   Status (SCT/SC)
@@ -82,7 +82,8 @@ descriptor passes and the list ends with fewer than ``L`` bytes described,
 the command completes with 0/0Fh Data SGL Length Invalid.
 
 A segment read answered poisoned, UR or CA on any beat puts every descriptor
-it carries at fault with 0/04h Data Transfer Error. The first needed
+it carries at fault with 0/04h Data Transfer Error, with DNR clear as for a
+PRP list read. The first needed
 descriptor at fault in walk order decides the status, whichever kind of
 fault it has. A failed read that carries no needed descriptor may or may not
 fail the command with Data Transfer Error, because the block may have read

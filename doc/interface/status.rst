@@ -51,7 +51,9 @@ Host reads stopped by an abrupt shutdown before the command's    0/06h Internal 
 PRP list entries, SGL segments or write data were read
 ===============================================================  ================================
 
-Only the first of these to reach the command counts. Its chunks already
+These statuses have DNR clear, apart from the SGL descriptor statuses,
+which have it set, and a back-end status, which keeps the DNR bit the back
+end gave. Only the first of these to reach the command counts. Its chunks already
 dispatched still finish, no further chunk is dispatched, and a later failure
 of the same command does not change the status. The answers of chunks that
 an Abort cancelled are such later failures. An Abort match gives its status

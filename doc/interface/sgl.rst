@@ -101,10 +101,12 @@ Segment reads
 ~~~~~~~~~~~~~
 
 Segments are read on the host read channel with the reserved IDs of the
-SQE and PRP list reads. A read of a segment is at most 512 bytes, starts and
-ends on descriptor boundaries inside the segment, and never crosses a
-512-byte boundary, so a segment of 2 KiB at a 512-byte boundary takes four
-reads. The block reads each segment it follows from its start and in address
+SQE and PRP list reads. A read of a segment is at most 512 bytes, starts on a
+descriptor boundary and never crosses a 512-byte boundary, so a segment of
+2 KiB at a 512-byte boundary takes four reads. Reads are whole 32-byte beats,
+so a read may also cover the 16 bytes past the segment's end, and the next
+read of the segment may start one descriptor before the end of the last one.
+Descriptors outside the segment are never used. The block reads each segment it follows from its start and in address
 order, and may stop before its end. It follows a segment only through a
 Segment or Last Segment descriptor that passes checks 1 to 3 and is the last
 descriptor of SGL1 or of a segment it has read. It may read descriptors and

@@ -1,9 +1,10 @@
 // Host data mover
 //
-// Host-to-slot chunks start as soon as they arrive. Slot-to-host chunks are
-// parked in a per-slot descriptor RAM until the back end has filled the
-// slot and tn_cmd sends dgo. Both directions report one event per chunk,
-// merged here into the devt channel.
+// A chunk arrives as one or more pieces. Host-to-slot pieces start as soon
+// as they arrive. Slot-to-host pieces are parked in the descriptor RAM and
+// piece pool until the back end has filled the slot and tn_cmd sends dgo,
+// which moves or drops them. Both directions report one event per chunk,
+// merged here with the drop events into the devt channel.
 module tn_dma
   import tn_pkg::*;
 (
@@ -70,11 +71,8 @@ module tn_dma
 
   `include "tn_assert.svh"
 
-  typedef struct packed {
-    hseg_t  seg0;
-    hseg_t  seg1;
-    baddr_t base;
-  } desc_t;
+  // One worst chunk: 1,024 four-byte data blocks in 512 pieces
+  localparam int unsigned POOL_DEPTH = 512;
 
   // ------------------------------------------------------------------
   // Buffer responses after reset
@@ -102,84 +100,56 @@ module tn_dma
   assign m_buf_rready_o = buf_rready && run_q;
 
   // ------------------------------------------------------------------
-  // Chunk intake
+  // Piece intake
   // ------------------------------------------------------------------
-  logic  h2c_ready;
-  logic  desc_we;
-  desc_t desc_in;
-  desc_t desc_out;
+  logic   h2c_ready;
+  logic   pool_ready;
+  logic   pool_busy;
+  logic   pool_idle;
+  logic   piece_valid;
+  logic   piece_ready;
+  slot_t  piece_slot;
+  hseg_t  piece_seg0;
+  hseg_t  piece_seg1;
+  baddr_t piece_base;
+  logic   piece_more;
+  logic   drop_valid;
+  logic   drop_ready;
+  slot_t  drop_slot;
 
-  assign dmac_ready_o = dmac_i.h2c ? h2c_ready : 1'b1;
-  assign desc_we = dmac_valid_i && !dmac_i.h2c;
-  assign desc_in = '{seg0: dmac_i.seg0, seg1: dmac_i.seg1, base: dmac_i.buf_addr};
+  assign dmac_ready_o = dmac_i.h2c ? h2c_ready : pool_ready;
 
-  // Slot-to-host descriptors wait here for dgo
-  logic  go_valid_q;
-  slot_t go_slot_q;
-  logic  c2h_ready;
-  logic  go_take;
-
-  // Moves waiting for the planner
-  // Every dgo is taken at once, into a queue with room for one move per slot.
-  // A dgo held back by the planner would hold a back-end read response in
-  // tn_cmd, and a back end that takes no descriptor while a response waits
-  // would then never take the write descriptor that frees our event path.
-  localparam int unsigned GO_COUNT_W = $clog2(NUM_SLOTS + 1);
-
-  logic go_queue_valid;
-  slot_t go_queue_slot;
-  logic [GO_COUNT_W-1:0] go_queue_count;
-
-  tn_fifo #(
-      .WIDTH($bits(slot_t)),
-      .DEPTH(NUM_SLOTS)
-  ) u_go_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clr_i      (clr_i),
-      .in_valid_i (dgo_valid_i),
-      .in_ready_o (dgo_ready_o),
-      .in_data_i  (dgo_i.slot),
-      .out_valid_o(go_queue_valid),
-      .out_ready_i(go_take),
-      .out_data_o (go_queue_slot),
-      .count_o    (go_queue_count)
+  tn_dma_pool #(
+      .POOL_DEPTH(POOL_DEPTH)
+  ) u_pool (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clr_i        (clr_i),
+      .ret_i        (ret_i),
+      .busy_o       (pool_busy),
+      .idle_o       (pool_idle),
+      .move_en_i    (move_en_i),
+      .in_valid_i   (dmac_valid_i && !dmac_i.h2c),
+      .in_ready_o   (pool_ready),
+      .in_slot_i    (dmac_i.slot),
+      .in_seg0_i    (dmac_i.seg0),
+      .in_seg1_i    (dmac_i.seg1),
+      .in_base_i    (dmac_i.buf_addr),
+      .in_more_i    (dmac_i.more),
+      .dgo_valid_i  (dgo_valid_i),
+      .dgo_ready_o  (dgo_ready_o),
+      .dgo_i        (dgo_i),
+      .piece_valid_o(piece_valid),
+      .piece_ready_i(piece_ready),
+      .piece_slot_o (piece_slot),
+      .piece_seg0_o (piece_seg0),
+      .piece_seg1_o (piece_seg1),
+      .piece_base_o (piece_base),
+      .piece_more_o (piece_more),
+      .drop_valid_o (drop_valid),
+      .drop_ready_i (drop_ready),
+      .drop_slot_o  (drop_slot)
   );
-
-  assign go_take = go_queue_valid && (!go_valid_q || c2h_ready);
-
-  tn_ram_1r1w #(
-      .DEPTH(NUM_SLOTS),
-      .WIDTH($bits(desc_t))
-  ) u_desc (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .ret_i  (ret_i),
-      .we_i   (desc_we && !ret_i),
-      .waddr_i(dmac_i.slot[$clog2(NUM_SLOTS)-1:0]),
-      .wdata_i(desc_in),
-      .re_i   (go_take && !ret_i),
-      .raddr_i(go_queue_slot[$clog2(NUM_SLOTS)-1:0]),
-      .rdata_o(desc_out)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      go_valid_q <= 1'b0;
-    end else if (clr_i) begin
-      go_valid_q <= 1'b0;
-    end else if (go_take) begin
-      go_valid_q <= 1'b1;
-    end else if (c2h_ready) begin
-      go_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (go_take) begin
-      go_slot_q <= go_queue_slot;
-    end
-  end
 
   // ------------------------------------------------------------------
   // Movers
@@ -204,6 +174,8 @@ module tn_dma
       .chunk_seg0_i   (dmac_i.seg0),
       .chunk_seg1_i   (dmac_i.seg1),
       .chunk_base_i   (dmac_i.buf_addr),
+      .chunk_more_i   (dmac_i.more),
+      .chunk_status_i (dmac_i.status),
       .hrd_valid_o    (hrd_valid_o),
       .hrd_ready_i    (hrd_ready_i),
       .hrd_o          (hrd_o),
@@ -239,12 +211,13 @@ module tn_dma
       .busy_o         (c2h_busy),
       .idle_o         (c2h_idle),
       .move_en_i      (move_en_i),
-      .chunk_valid_i  (go_valid_q),
-      .chunk_ready_o  (c2h_ready),
-      .chunk_slot_i   (go_slot_q),
-      .chunk_seg0_i   (desc_out.seg0),
-      .chunk_seg1_i   (desc_out.seg1),
-      .chunk_base_i   (desc_out.base),
+      .chunk_valid_i  (piece_valid),
+      .chunk_ready_o  (piece_ready),
+      .chunk_slot_i   (piece_slot),
+      .chunk_seg0_i   (piece_seg0),
+      .chunk_seg1_i   (piece_seg1),
+      .chunk_base_i   (piece_base),
+      .chunk_more_i   (piece_more),
       .hwr_valid_o    (hwr_valid_o),
       .hwr_ready_i    (hwr_ready_i),
       .hwr_o          (hwr_o),
@@ -272,14 +245,25 @@ module tn_dma
   // ------------------------------------------------------------------
   // Events
   // ------------------------------------------------------------------
-  // Alternate between the two sources when both wait
+  // Drops share the c2h turn behind the mover, and the two directions
+  // alternate when both wait
   logic evt_in_ready;
   logic evt_prefer_c2h_q;
   logic pick_c2h;
+  logic c2h_side_valid;
+  dma_evt_t c2h_side;
   logic [1:0] evt_count;
 
-  assign pick_c2h = c2h_evt_valid && (!h2c_evt_valid || evt_prefer_c2h_q);
+  assign c2h_side_valid = c2h_evt_valid || drop_valid;
+  assign c2h_side = c2h_evt_valid ? c2h_evt : '{
+          slot: drop_slot,
+          h2c: 1'b0,
+          status: STATUS_OK,
+          drop: 1'b1
+      };
+  assign pick_c2h = c2h_side_valid && (!h2c_evt_valid || evt_prefer_c2h_q);
   assign c2h_evt_ready = evt_in_ready && pick_c2h;
+  assign drop_ready = evt_in_ready && pick_c2h && !c2h_evt_valid;
   assign h2c_evt_ready = evt_in_ready && !pick_c2h;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -287,7 +271,7 @@ module tn_dma
       evt_prefer_c2h_q <= 1'b0;
     end else if (clr_i) begin
       evt_prefer_c2h_q <= 1'b0;
-    end else if (evt_in_ready && (c2h_evt_valid || h2c_evt_valid)) begin
+    end else if (evt_in_ready && (c2h_side_valid || h2c_evt_valid)) begin
       evt_prefer_c2h_q <= !pick_c2h;
     end
   end
@@ -299,9 +283,9 @@ module tn_dma
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clr_i      (clr_i),
-      .in_valid_i (c2h_evt_valid || h2c_evt_valid),
+      .in_valid_i (c2h_side_valid || h2c_evt_valid),
       .in_ready_o (evt_in_ready),
-      .in_data_i  (pick_c2h ? c2h_evt : h2c_evt),
+      .in_data_i  (pick_c2h ? c2h_side : h2c_evt),
       .out_valid_o(devt_valid_o),
       .out_ready_i(devt_ready_i),
       .out_data_o (devt_o),
@@ -311,8 +295,8 @@ module tn_dma
   // ------------------------------------------------------------------
   // Status
   // ------------------------------------------------------------------
-  assign busy_o = !run_q || h2c_busy || c2h_busy || go_queue_valid || go_valid_q || devt_valid_o;
-  assign idle_o = h2c_idle && c2h_idle && (go_queue_count == '0) && !go_valid_q && (evt_count == '0);
+  assign busy_o = !run_q || h2c_busy || c2h_busy || pool_busy || devt_valid_o;
+  assign idle_o = h2c_idle && c2h_idle && pool_idle && (evt_count == '0);
 
   // ------------------------------------------------------------------
   // Checks
@@ -321,7 +305,8 @@ module tn_dma
   `TN_ASSERT_KNOWN_IF(DmacKnown, dmac_valid_i, dmac_i, clk_i, rst_ni)
   `TN_ASSERT_IMPL(DmacSlotInRange, dmac_valid_i, int'(dmac_i.slot) < int'(NUM_SLOTS), clk_i, rst_ni)
   `TN_ASSERT_IMPL(DgoSlotInRange, dgo_valid_i, int'(dgo_i.slot) < int'(NUM_SLOTS), clk_i, rst_ni)
-  `TN_ASSERT_IMPL(DgoQueueHasRoom, dgo_valid_i, dgo_ready_o, clk_i, rst_ni)
+  `TN_ASSERT_IMPL(OnlyClosingPieceFails, dmac_valid_i && (dmac_i.status != STATUS_OK),
+                  !dmac_i.more && (dmac_i.seg0.len == '0) && (dmac_i.seg1.len == '0), clk_i, rst_ni)
   `TN_ASSERT_IMPL(DmacChunkFits, dmac_valid_i,
                   14'(dmac_i.seg0.len) + 14'(dmac_i.seg1.len) <= 14'(PAGE_BYTES), clk_i, rst_ni)
 

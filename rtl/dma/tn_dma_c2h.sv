@@ -1,10 +1,7 @@
 // Slot to host mover
 //
-// Chunks are cut into host bursts of up to 256 bytes, one per 256-byte host
-// block. For each burst we read the slot beats that cover it and rotate them
-// into host lanes in a beat FIFO. The host write request goes up once every
-// beat of the burst is in the FIFO. FIFO room is reserved when the buffer
-// read is issued, so buffer data is never held back for long.
+// Pieces are cut into host bursts, one per 256-byte host block. Slot beats are read and rotated
+// into a beat FIFO, and a burst's write goes up once its beats are in and its chunk may finish.
 module tn_dma_c2h
   import tn_pkg::*;
 (
@@ -21,6 +18,7 @@ module tn_dma_c2h
     input  hseg_t     chunk_seg0_i,
     input  hseg_t     chunk_seg1_i,
     input  baddr_t    chunk_base_i,
+    input  logic      chunk_more_i,
     output logic      hwr_valid_o,
     input  logic      hwr_ready_i,
     output hwr_req_t  hwr_o,
@@ -96,6 +94,7 @@ module tn_dma_c2h
   slot_t plan_slot_q;
   logic [BADDR_W-PAGE_SHIFT-1:0] plan_base_q;
   logic plan_seg1_q;
+  logic plan_more_q;
   haddr_t plan_addr_q;
   seglen_t plan_rem_q;
   logic [OFF_W-1:0] plan_offset_q;
@@ -172,7 +171,7 @@ module tn_dma_c2h
       burst_last_q <= 1'b0;
     end else if (plan_step) begin
       burst_len_q  <= blen_t'((9'(plan_addr_q[4:0]) + 9'(step_len) - 1'b1) >> 5);
-      burst_last_q <= step_chunk_end;
+      burst_last_q <= step_chunk_end && !plan_more_q;
     end
   end
 
@@ -181,6 +180,7 @@ module tn_dma_c2h
       plan_slot_q   <= chunk_slot_i;
       plan_base_q   <= chunk_base_i[BADDR_W-1:PAGE_SHIFT];
       plan_offset_q <= chunk_base_i[PAGE_SHIFT-1:0];
+      plan_more_q   <= chunk_more_i;
       if (chunk_seg0_i.len != '0) begin
         plan_seg1_q <= 1'b0;
         plan_addr_q <= chunk_seg0_i.addr;
@@ -199,8 +199,8 @@ module tn_dma_c2h
         plan_addr_q <= plan_next_q.addr;
         plan_rem_q  <= plan_next_q.len;
       end else begin
-        plan_addr_q[OFF_W-1:0] <= plan_addr_q[OFF_W-1:0] + OFF_W'(step_len);
-        plan_rem_q <= plan_rem_q - step_len;
+        plan_addr_q <= {plan_addr_q[HADDR_W-1:8] + 1'b1, 8'd0};
+        plan_rem_q  <= plan_rem_q - step_len;
       end
     end
 

@@ -1,11 +1,12 @@
 // Host to slot mover
 //
-// Each chunk's host segments are cut into reads of up to 512 bytes, one per
+// Each piece's host segments are cut into reads of up to 512 bytes, one per
 // 512-byte host block. Every returned beat is placed in its slot and passed
 // to tn_dma_h2c_wr, which writes it to the buffer at once. Reads complete
 // out of order, so per-read state sits in a tracker indexed by the read
-// context, and a chunk is reported once its reads are back and every buffer
-// write is answered.
+// context. The pieces of a chunk share one chunk table entry, and the chunk
+// is reported once its last piece is planned, its reads are back and every
+// buffer write is answered.
 module tn_dma_h2c
   import tn_pkg::*;
 (
@@ -23,6 +24,8 @@ module tn_dma_h2c
     input  hseg_t     chunk_seg0_i,
     input  hseg_t     chunk_seg1_i,
     input  baddr_t    chunk_base_i,
+    input  logic      chunk_more_i,
+    input  status_t   chunk_status_i,
     output logic      hrd_valid_o,
     input  logic      hrd_ready_i,
     output hrd_req_t  hrd_o,
@@ -59,8 +62,10 @@ module tn_dma_h2c
   localparam int unsigned TRACKS = HOST_RIDS;
   localparam int unsigned TRACK_IDX_W = $clog2(TRACKS);
   localparam int unsigned OFF_W = PAGE_SHIFT;
-  localparam int unsigned READ_CNT_W = 5;
-  localparam int unsigned WRITE_CNT_W = 8;
+  // A chunk of many pieces can have every tracker open, and up to about
+  // 2,300 buffer bursts in all (one per 4-byte read, plus the beats of 4 KiB)
+  localparam int unsigned READ_CNT_W = $clog2(TRACKS + 1);
+  localparam int unsigned WRITE_CNT_W = 12;
   localparam int unsigned LANE_W = 5;
   localparam int unsigned BEAT_W = 7;
 
@@ -78,7 +83,8 @@ module tn_dma_h2c
   typedef enum logic [1:0] {
     ERR_NONE,
     ERR_XFER,
-    ERR_INTERNAL
+    ERR_INTERNAL,
+    ERR_PIECE
   } err_e;
 
   // ------------------------------------------------------------------
@@ -91,6 +97,7 @@ module tn_dma_h2c
   logic [READ_CNT_W-1:0] chunk_reads_q[CHUNKS];
   logic [WRITE_CNT_W-1:0] chunk_writes_q[CHUNKS];
   err_e chunk_err_q[CHUNKS];
+  status_t chunk_status_q[CHUNKS];
 
   logic chunk_free_any;
   chunk_idx_t chunk_free_idx;
@@ -120,6 +127,7 @@ module tn_dma_h2c
   logic plan_active_q;
   chunk_idx_t plan_chunk_q;
   logic plan_seg1_q;
+  logic plan_more_q;
   haddr_t plan_addr_q;
   seglen_t plan_rem_q;
   logic [OFF_W-1:0] plan_offset_q;
@@ -133,6 +141,11 @@ module tn_dma_h2c
   haddr_t hrd_addr_q;
   blen_t hrd_len_q;
   rctx_t hrd_ctx_q;
+
+  // The chunk whose pieces are coming in
+  logic open_q;
+  chunk_idx_t open_idx_q;
+  chunk_idx_t take_idx;
 
   logic chunk_take;
   logic plan_step;
@@ -154,8 +167,9 @@ module tn_dma_h2c
     end
   end
 
-  assign chunk_ready_o = !plan_active_q && chunk_free_any;
+  assign chunk_ready_o = !plan_active_q && (open_q || chunk_free_any);
   assign chunk_take = chunk_valid_i && chunk_ready_o;
+  assign take_idx = open_q ? open_idx_q : chunk_free_idx;
   assign plan_step = plan_active_q && track_free_any && (!hrd_valid_q || hrd_ready_i) && hrd_en_i;
 
   // Once host reads stop, the rest of the chunk is given up and it ends in
@@ -180,10 +194,15 @@ module tn_dma_h2c
     if (!rst_ni) begin
       plan_active_q <= 1'b0;
       hrd_valid_q   <= 1'b0;
+      open_q        <= 1'b0;
     end else if (clr_i) begin
       plan_active_q <= 1'b0;
       hrd_valid_q   <= 1'b0;
+      open_q        <= 1'b0;
     end else begin
+      if (chunk_take) begin
+        open_q <= chunk_more_i;
+      end
       if (hrd_valid_q && hrd_ready_i) begin
         hrd_valid_q <= 1'b0;
       end
@@ -200,8 +219,10 @@ module tn_dma_h2c
 
   always_ff @(posedge clk_i) begin
     if (chunk_take) begin
-      plan_chunk_q  <= chunk_free_idx;
+      open_idx_q    <= take_idx;
+      plan_chunk_q  <= take_idx;
       plan_offset_q <= chunk_base_i[PAGE_SHIFT-1:0];
+      plan_more_q   <= chunk_more_i;
       if (chunk_seg0_i.len != '0) begin
         plan_seg1_q <= 1'b0;
         plan_addr_q <= chunk_seg0_i.addr;
@@ -220,8 +241,9 @@ module tn_dma_h2c
         plan_addr_q <= plan_next_q.addr;
         plan_rem_q  <= plan_next_q.len;
       end else begin
-        plan_addr_q[OFF_W-1:0] <= plan_addr_q[OFF_W-1:0] + OFF_W'(step_len);
-        plan_rem_q <= plan_rem_q - step_len;
+        // Short of its segment end a step ends on a block boundary, which may be a page end
+        plan_addr_q <= {plan_addr_q[HADDR_W-1:9] + 1'b1, 9'd0};
+        plan_rem_q  <= plan_rem_q - step_len;
       end
     end
     if (plan_step) begin
@@ -473,7 +495,9 @@ module tn_dma_h2c
           chunk_writes_q[i] <= chunk_writes_q[i] - 1'b1;
         end
         if (chunk_err_q[i] == ERR_NONE) begin
-          if (wr_bad && wr_chunk == chunk_idx_t'(i)) begin
+          if (chunk_take && take_idx == chunk_idx_t'(i) && chunk_status_i != STATUS_OK) begin
+            chunk_err_q[i] <= ERR_PIECE;
+          end else if (wr_bad && wr_chunk == chunk_idx_t'(i)) begin
             chunk_err_q[i] <= ERR_XFER;
           end else if ((write_down && m_buf_bresp_i != 2'b00)
                        || (plan_drop && plan_chunk_q == chunk_idx_t'(i))) begin
@@ -482,7 +506,7 @@ module tn_dma_h2c
         end
       end
 
-      if (plan_end) begin
+      if (plan_end && !plan_more_q) begin
         chunk_planned_q[plan_chunk_q] <= 1'b1;
       end
       if (evt_load) begin
@@ -491,16 +515,20 @@ module tn_dma_h2c
         chunk_err_q[chunk_done_idx]     <= ERR_NONE;
       end
       if (chunk_take) begin
-        chunk_valid_q[chunk_free_idx]   <= 1'b1;
-        chunk_planned_q[chunk_free_idx] <= (chunk_seg0_i.len == '0) && (chunk_seg1_i.len == '0);
+        chunk_valid_q[take_idx] <= 1'b1;
+        chunk_planned_q[take_idx] <= !chunk_more_i && (chunk_seg0_i.len == '0)
+            && (chunk_seg1_i.len == '0);
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (chunk_take) begin
-      chunk_slot_q[chunk_free_idx] <= chunk_slot_i;
-      chunk_base_q[chunk_free_idx] <= chunk_base_i[BADDR_W-1:PAGE_SHIFT];
+      chunk_slot_q[take_idx] <= chunk_slot_i;
+      chunk_base_q[take_idx] <= chunk_base_i[BADDR_W-1:PAGE_SHIFT];
+    end
+    if (chunk_take && chunk_status_i != STATUS_OK) begin
+      chunk_status_q[take_idx] <= chunk_status_i;
     end
     if (evt_load) begin
       evt_q.slot <= chunk_slot_q[chunk_done_idx];
@@ -509,6 +537,7 @@ module tn_dma_h2c
       case (chunk_err_q[chunk_done_idx])
         ERR_XFER: evt_q.status <= mk_status(SCT_GENERIC, SC_DATA_XFER_ERROR, 1'b0);
         ERR_INTERNAL: evt_q.status <= mk_status(SCT_GENERIC, SC_INTERNAL_ERROR, 1'b0);
+        ERR_PIECE: evt_q.status <= chunk_status_q[chunk_done_idx];
         ERR_NONE: evt_q.status <= STATUS_OK;
         default: evt_q.status <= STATUS_OK;
       endcase
@@ -541,5 +570,9 @@ module tn_dma_h2c
       14'(chunk_base_i[PAGE_SHIFT-1:0]) + 14'(chunk_seg0_i.len) + 14'(chunk_seg1_i.len) <= 14'(PAGE_BYTES),
       clk_i, rst_ni)
   `TN_ASSERT_IMPL(PlanHasChunk, plan_active_q, chunk_valid_q[plan_chunk_q], clk_i, rst_ni)
+  `TN_ASSERT_IMPL(OpenChunkWaits, open_q,
+                  chunk_valid_q[open_idx_q] && !chunk_planned_q[open_idx_q], clk_i, rst_ni)
+  `TN_ASSERT_IMPL(OpenSameSlot, chunk_valid_i && open_q, chunk_slot_i == chunk_slot_q[open_idx_q],
+                  clk_i, rst_ni)
 
 endmodule

@@ -1,11 +1,13 @@
 // A buffer-to-host move is reported only after its host writes, at the tn_dma ports
 //
-// Each dgo opens a move that owes one beat of host writes for every 32-byte
-// line its two host segments touch, because bursts are cut at 256-byte
-// blocks. Moves are served in dgo order, so each host write request taken by
-// tn_hif pays the oldest move that still owes beats, and must fit in it. A
-// devt for the move must find it the oldest open move with nothing owed, or
-// once moves have stopped for a reset, with an error status.
+// Each dgo move opens a move that owes one beat of host writes for every
+// 32-byte line the host segments of its chunk's pieces touch, because bursts
+// are cut at 256-byte blocks. Moves are served in dgo order, so each host
+// write request taken by tn_hif pays the oldest move that still owes beats,
+// and must fit in it. A devt for the move must find it the oldest open move
+// with nothing owed, or once moves have stopped for a reset, with an error
+// status. A drop owes no writes, and its devt must name a slot with a drop
+// waiting.
 module tn_c2h_done_chk
   import tn_pkg::*;
 #(
@@ -35,7 +37,7 @@ module tn_c2h_done_chk
 
   localparam int unsigned SIDX_W = (NUM_SLOTS > 1) ? $clog2(NUM_SLOTS) : 1;
   localparam int unsigned DEPTH_W = $clog2(DEPTH);
-  localparam int unsigned OWED_W = 9;
+  localparam int unsigned OWED_W = 12;
 
   typedef logic [OWED_W-1:0] owed_t;
 
@@ -47,6 +49,8 @@ module tn_c2h_done_chk
   endfunction
 
   owed_t [NUM_SLOTS-1:0] need_q;
+  logic [NUM_SLOTS-1:0] drop_q, drop_d;
+  logic piece_open_q;
   slot_t [DEPTH-1:0] slot_q, slot_d;
   owed_t [DEPTH-1:0] owed_q, owed_d;
   logic [DEPTH_W:0] count_q, count_d;
@@ -58,8 +62,8 @@ module tn_c2h_done_chk
   logic overflow;
 
   assign dmac_fire = dmac_valid_i && dmac_ready_i && !dmac_i.h2c;
-  assign dgo_fire = dgo_valid_i && dgo_ready_i;
-  assign devt_fire = devt_valid_i && devt_ready_i && !devt_i.h2c;
+  assign dgo_fire = dgo_valid_i && dgo_ready_i && !dgo_i.drop;
+  assign devt_fire = devt_valid_i && devt_ready_i && !devt_i.h2c && !devt_i.drop;
   assign hwr_fire = hwr_valid_i && hwr_ready_i;
 
   // Oldest move that still owes beats
@@ -105,11 +109,39 @@ module tn_c2h_done_chk
     end
   end
 
+  // Drops waiting for their event
+  logic drop_fire, drop_done, drop_ok;
+
+  assign drop_fire = dgo_valid_i && dgo_ready_i && dgo_i.drop;
+  assign drop_done = devt_valid_i && devt_ready_i && !devt_i.h2c && devt_i.drop;
+  assign drop_ok = drop_q[SIDX_W'(devt_i.slot)];
+
+  always_comb begin
+    drop_d = drop_q;
+    if (drop_done) begin
+      drop_d[SIDX_W'(devt_i.slot)] = 1'b0;
+    end
+    if (drop_fire) begin
+      drop_d[SIDX_W'(dgo_i.slot)] = 1'b1;
+    end
+    if (clr_i) begin
+      drop_d = '0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= '0;
+      drop_q <= '0;
+      piece_open_q <= 1'b0;
     end else begin
       count_q <= count_d;
+      drop_q <= drop_d;
+      if (clr_i) begin
+        piece_open_q <= 1'b0;
+      end else if (dmac_fire) begin
+        piece_open_q <= dmac_i.more;
+      end
     end
   end
 
@@ -117,7 +149,8 @@ module tn_c2h_done_chk
     slot_q <= slot_d;
     owed_q <= owed_d;
     if (dmac_fire) begin
-      need_q[SIDX_W'(dmac_i.slot)] <= lines(dmac_i.seg0) + lines(dmac_i.seg1);
+      need_q[SIDX_W'(dmac_i.slot)] <= (piece_open_q ? need_q[SIDX_W'(dmac_i.slot)] : '0)
+          + lines(dmac_i.seg0) + lines(dmac_i.seg1);
     end
   end
 
@@ -135,5 +168,10 @@ module tn_c2h_done_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i) devt_fire |-> devt_ok);
   C2hCheckerRoom :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i) !overflow);
+  DropDoneAfterDgo :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i) drop_done |-> drop_ok);
+  OneDropPerSlot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+      drop_fire |-> !drop_q[SIDX_W'(dgo_i.slot)]);
 
 endmodule

@@ -4,9 +4,9 @@
 #include "Vtn_dma.h"
 #include "tb.h"
 
-static const Layout L_CHUNK{{"slot", 7},    {"tag", 10},   {"chunk", 9},  {"h2c", 1},  {"a0", 64},
-                            {"l0", 13},     {"a1", 64},    {"l1", 13},    {"buf", 40}};
-static const Layout L_EVT{{"slot", 7}, {"h2c", 1}, {"status", 15}};
+static const Layout L_CHUNK{{"slot", 7}, {"tag", 10}, {"chunk", 9}, {"h2c", 1},  {"a0", 64},    {"l0", 13},
+                            {"a1", 64},  {"l1", 13},  {"buf", 40},  {"more", 1}, {"status", 15}};
+static const Layout L_EVT{{"slot", 7}, {"h2c", 1}, {"status", 15}, {"drop", 1}};
 static const Layout L_HRD{{"addr", 64}, {"len", 4}, {"ctx", 16}};
 static const Layout L_HRDB{{"data", 256}, {"ctx", 16}, {"last", 1}, {"resp", 2}};
 static const Layout L_HWR{{"addr", 64}, {"len", 4}};
@@ -14,10 +14,12 @@ static const Layout L_HWRB{{"data", 256}, {"strb", 32}, {"last", 1}};
 
 constexpr unsigned NUM_SLOTS = 128;
 constexpr unsigned HOST_RIDS = 64;
+constexpr unsigned POOL_ENTRIES = 512;
 constexpr uint64_t PAGE = 4096;
 constexpr uint64_t SLOT_BASE = 0x2000000000ull;
 constexpr int HRESP_OK = 0, HRESP_POISON = 1, HRESP_UR = 2, HRESP_CA = 3;
 constexpr int SC_INTERNAL_ERROR = 0x06;
+constexpr unsigned SGL_LENGTH_INVALID = 0x400f;  // 0/0Fh with DNR, as a closing piece carries it
 
 static uint8_t host_byte(uint64_t addr) {
   uint64_t x = (addr + 0x1234) * 0x9e3779b97f4a7c15ull;
@@ -27,14 +29,27 @@ static uint8_t host_byte(uint64_t addr) {
 // ------------------------------------------------------------------
 // Chunks as tn_cmd sends them
 // ------------------------------------------------------------------
+struct Seg {
+  uint64_t addr = 0;
+  unsigned len = 0;
+};
+
 struct Chunk {
   unsigned slot = 0;
   bool h2c = true;
   uint64_t buf = 0;
-  uint64_t addr[2] = {0, 0};
-  unsigned len[2] = {0, 0};
+  std::vector<Seg> segs;                // host segments in chunk order
+  std::vector<unsigned> piece_segs;     // segments of each piece, in order
+  std::vector<unsigned> start;          // chunk byte of each segment
+  std::vector<uint64_t> pages;          // host pages the segments touch
+  unsigned close_status = 0;            // a closing piece follows the others
+  bool drop = false;                    // c2h: dropped instead of moved
+  size_t next_piece = 0;
+  unsigned pool_entries = 0;            // pool entries the chunk may hold
+  bool dead = false;                    // c2h: a piece was taken while moves were stopped
+  bool drop_sent = false;
   uint64_t go_at = 0;  // earliest dgo
-  bool taken = false, going = false, done = false;
+  bool taken = false, entered = false, going = false, done = false;
   bool read_error = false, buffer_error = false;
   bool after_stop = false;       // running or taken once moves stopped
   bool after_read_stop = false;  // running or taken once host reads stopped
@@ -42,12 +57,38 @@ struct Chunk {
   unsigned status = 0;
   std::vector<uint8_t> data;  // c2h: slot contents placed by the back end
 
-  unsigned total() const { return len[0] + len[1]; }
-  // Host address of byte i of the chunk
-  uint64_t host_addr(unsigned i) const { return i < len[0] ? addr[0] + i : addr[1] + (i - len[0]); }
-  bool covers_host(uint64_t a) const {
-    return (a >= addr[0] && a < addr[0] + len[0]) || (len[1] && a >= addr[1] && a < addr[1] + len[1]);
+  size_t pieces() const { return piece_segs.size() + (close_status ? 1 : 0); }
+  unsigned total() const { return segs.empty() ? 0 : start.back() + segs.back().len; }
+
+  void finish() {
+    start.clear();
+    pages.clear();
+    unsigned at = 0;
+    for (const auto& sg : segs) {
+      start.push_back(at);
+      at += sg.len;
+      for (uint64_t pg = sg.addr >> 12; sg.len && pg <= (sg.addr + sg.len - 1) >> 12; pg++) pages.push_back(pg);
+    }
+    std::sort(pages.begin(), pages.end());
   }
+
+  // Segment holding byte i of the chunk
+  size_t seg_of(unsigned i) const {
+    return size_t(std::upper_bound(start.begin(), start.end(), i) - start.begin()) - 1;
+  }
+  // Host address of byte i of the chunk
+  uint64_t host_addr(unsigned i) const {
+    size_t k = seg_of(i);
+    return segs[k].addr + (i - start[k]);
+  }
+  // Chunk byte at host address a, or -1
+  long index_of(uint64_t a) const {
+    if (!std::binary_search(pages.begin(), pages.end(), a >> 12)) return -1;
+    for (size_t k = 0; k < segs.size(); k++)
+      if (a >= segs[k].addr && a < segs[k].addr + segs[k].len) return long(start[k] + (a - segs[k].addr));
+    return -1;
+  }
+  bool covers_host(uint64_t a) const { return index_of(a) >= 0; }
 };
 
 struct HostRead {
@@ -101,6 +142,8 @@ struct Bench {
   // Traffic shape
   int to_send = 0;
   int h2c_percent = 50, fw_percent = 30, chunk_percent = 50;
+  int piece_percent = 0, close_percent = 0, drop_percent = 0, pair_percent = 70;
+  unsigned max_block = 4096;
   unsigned min_len = 4, max_len = 4096;
   int host_offset = -1;  // PRP1 offset of I/O chunks, or -1 for a random one
   int min_latency = 10, max_latency = 200;
@@ -143,7 +186,15 @@ struct Bench {
   bool stall_hwr = false;
   bool hold_devt = false;
   bool dgo_at_once = false;  // every dgo must be taken in its first cycle
+  bool hold_go = false;      // no new dgo
   uint64_t dgos_held = 0;
+
+  // Piece pool entries in use. The unit frees an entry as its piece is walked, after the dgo and
+  // before the event, so pool_held (freed at the event) is an upper bound and pool_low (freed at
+  // the dgo) a lower one.
+  unsigned pool_held = 0, pool_low = 0, max_pool_low = 0;
+  uint64_t pieces_taken = 0, pool_waits = 0, full_pool_waits = 0, drops_done = 0, closed_done = 0;
+  unsigned piece_wait = 0;
 
   // A valid the unit raises stays up with its payload until taken
   struct Held {
@@ -206,10 +257,7 @@ struct Bench {
       const Shape sh = shapes.front();
       shapes.pop_front();
       c.buf = SLOT_BASE + uint64_t(slot) * PAGE + sh.buf_off;
-      c.addr[0] = new_page() + sh.host_off;
-      c.len[0] = std::min<unsigned>(sh.len, unsigned(PAGE - sh.host_off));
-      c.len[1] = sh.len - c.len[0];
-      c.addr[1] = c.len[1] ? new_page() : 0;
+      prp_segments(c, sh.host_off, sh.len);
       return c;
     }
     bool fw = run.chance(fw_percent);
@@ -220,11 +268,57 @@ struct Bench {
     }
     unsigned host_off = host_offset >= 0 && !fw ? unsigned(host_offset) : 4 * unsigned(run.range(0, PAGE / 4 - 1));
     c.buf = SLOT_BASE + uint64_t(slot) * PAGE + buf_off;
-    c.addr[0] = new_page() + host_off;
-    c.len[0] = std::min<unsigned>(total, unsigned(PAGE - host_off));
-    c.len[1] = total - c.len[0];
-    c.addr[1] = c.len[1] ? new_page() : 0;
+    if (!fw && run.chance(piece_percent)) {
+      sgl_segments(c, total);
+      if (run.chance(close_percent)) {
+        // Cut the chunk short after a random number of its pieces
+        size_t keep = size_t(run.range(1, c.piece_segs.size()));
+        size_t segs = 0;
+        for (size_t k = 0; k < keep; k++) segs += c.piece_segs[k];
+        c.piece_segs.resize(keep);
+        c.segs.resize(segs);
+        c.close_status = SGL_LENGTH_INVALID;
+        c.finish();
+      }
+    } else {
+      prp_segments(c, host_off, total);
+    }
+    if (!h2c && (c.close_status || run.chance(drop_percent))) c.drop = true;
     return c;
+  }
+
+  // One piece of one or two segments, the second at the start of a page
+  void prp_segments(Chunk& c, unsigned host_off, unsigned total) {
+    unsigned first = std::min<unsigned>(total, unsigned(PAGE - host_off));
+    c.segs.push_back({new_page() + host_off, first});
+    if (total > first) c.segs.push_back({new_page(), total - first});
+    c.piece_segs.push_back(unsigned(c.segs.size()));
+    c.finish();
+  }
+
+  // Data blocks of random dword lengths, each at any dword of its own two pages, so a block may
+  // cross a page. Pieces carry one or two segments each.
+  void sgl_segments(Chunk& c, unsigned total) {
+    unsigned left = total;
+    while (left) {
+      unsigned most = std::min(left, max_block) / 4;
+      unsigned len = 4 * unsigned(run.range(1, most));
+      uint64_t base = new_page();
+      next_page++;
+      c.segs.push_back({base + 4 * run.range(0, PAGE / 4 - 1), len});
+      left -= len;
+    }
+    for (size_t k = 0; k < c.segs.size();) {
+      unsigned n = (k + 1 < c.segs.size() && run.chance(pair_percent)) ? 2 : 1;
+      c.piece_segs.push_back(n);
+      k += n;
+    }
+    // The pool holds the pieces of one chunk only if they carry two segments where they can
+    if (!c.h2c && c.piece_segs.size() > POOL_ENTRIES) {
+      c.piece_segs.assign(c.segs.size() / 2, 2);
+      if (c.segs.size() % 2) c.piece_segs.push_back(1);
+    }
+    c.finish();
   }
 
   void offer_chunk() {
@@ -237,6 +331,13 @@ struct Bench {
     if (to_send > 0) to_send--;
   }
 
+  // First segment of the piece being offered, and the chunk bytes before it
+  size_t piece_first_seg = 0;
+  unsigned piece_offset = 0;
+
+  bool piece_more(const Chunk& c) const { return c.next_piece + 1 < c.pieces(); }
+  bool piece_closing(const Chunk& c) const { return c.next_piece == c.piece_segs.size(); }
+
   void drive_dmac() {
     dut->dmac_valid_i = dmac_on >= 0;
     if (dmac_on < 0) return;
@@ -246,22 +347,52 @@ struct Bench {
     b.set(L_CHUNK, "tag", c.slot * 7 % 1024);
     b.set(L_CHUNK, "chunk", 0);
     b.set(L_CHUNK, "h2c", c.h2c);
-    b.set(L_CHUNK, "a0", c.addr[0]);
-    b.set(L_CHUNK, "l0", c.len[0]);
-    b.set(L_CHUNK, "a1", c.addr[1]);
-    b.set(L_CHUNK, "l1", c.len[1]);
-    b.set(L_CHUNK, "buf", c.buf);
+    b.set(L_CHUNK, "buf", c.buf + piece_offset);
+    b.set(L_CHUNK, "more", piece_more(c));
+    if (piece_closing(c)) {
+      b.set(L_CHUNK, "status", c.close_status);
+    } else {
+      unsigned n = c.piece_segs[c.next_piece];
+      const Seg& s0 = c.segs[piece_first_seg];
+      b.set(L_CHUNK, "a0", s0.addr);
+      b.set(L_CHUNK, "l0", s0.len);
+      if (n == 2) {
+        b.set(L_CHUNK, "a1", c.segs[piece_first_seg + 1].addr);
+        b.set(L_CHUNK, "l1", c.segs[piece_first_seg + 1].len);
+      }
+    }
     to_port(dut->dmac_i, b);
   }
 
   void on_dmac() {
     Chunk& c = chunks[size_t(dmac_on)];
-    c.taken = true;
-    if (!hrd_en && c.h2c) c.after_read_stop = c.taken_after_read_stop = true;
+    if (!c.taken) {
+      c.taken = true;
+      if (!hrd_en && c.h2c) c.after_read_stop = c.taken_after_read_stop = true;
+      if (c.h2c)
+        for (uint64_t a = c.buf; a < c.buf + c.total(); a++) buf_chunk.erase(a);
+    }
     if (!move_en && c.h2c) c.after_stop = true;
-    if (c.h2c) {
-      for (uint64_t a = c.buf; a < c.buf + c.total(); a++) buf_chunk.erase(a);
-    } else {
+    if (!c.h2c && !move_en) c.dead = true;
+    if (!c.h2c && !c.dead && c.next_piece > 0) {
+      c.pool_entries++;
+      pool_held++;
+      pool_low++;
+      max_pool_low = std::max(max_pool_low, pool_low);
+    }
+    if (!piece_closing(c)) {
+      for (unsigned k = 0; k < c.piece_segs[c.next_piece]; k++) piece_offset += c.segs[piece_first_seg + k].len;
+      piece_first_seg += c.piece_segs[c.next_piece];
+    }
+    pieces_taken++;
+    c.next_piece++;
+    run.progress();
+    if (c.next_piece < c.pieces()) return;
+
+    c.entered = true;
+    piece_first_seg = 0;
+    piece_offset = 0;
+    if (!c.h2c && !c.dead) {
       // The back end fills the slot before tn_cmd sends dgo
       c.data.resize(c.total());
       for (auto& d : c.data) d = uint8_t(run.rand());
@@ -270,12 +401,11 @@ struct Bench {
       go_wait.push_back(dmac_on);
     }
     dmac_on = -1;
-    run.progress();
   }
 
   void drive_dgo() {
     // Back-end responses come in any order, and so do the moves they start
-    if (dgo_on < 0 && !go_wait.empty()) {
+    if (dgo_on < 0 && !go_wait.empty() && !hold_go) {
       size_t i = run.rand() % go_wait.size();
       if (chunks[size_t(go_wait[i])].go_at <= run.cycle) {
         dgo_on = go_wait[i];
@@ -283,7 +413,7 @@ struct Bench {
       }
     }
     dut->dgo_valid_i = dgo_on >= 0;
-    if (dgo_on >= 0) dut->dgo_i = uint8_t(chunks[size_t(dgo_on)].slot);
+    if (dgo_on >= 0) dut->dgo_i = uint8_t(chunks[size_t(dgo_on)].slot << 1 | chunks[size_t(dgo_on)].drop);
   }
 
   // ----------------------------------------------------------------
@@ -327,9 +457,7 @@ struct Bench {
   // Lanes by which a read's bytes move from host to buffer
   unsigned read_rotation(const HostRead& r) const {
     const Chunk& c = chunks[size_t(r.chunk)];
-    uint64_t index = r.addr >= c.addr[0] && r.addr < c.addr[0] + c.len[0] ? r.addr - c.addr[0]
-                                                                           : c.len[0] + (r.addr - c.addr[1]);
-    return unsigned((c.buf + index - r.addr) & 31);
+    return unsigned((c.buf + uint64_t(c.index_of(r.addr)) - r.addr) & 31);
   }
 
   void drive_hrdb() {
@@ -577,6 +705,7 @@ struct Bench {
     b.word[0] = v;
     unsigned slot = unsigned(b.get(L_EVT, "slot"));
     bool h2c = b.get(L_EVT, "h2c");
+    bool drop = b.get(L_EVT, "drop");
     Status st = Status::from(b.get(L_EVT, "status"));
     if (slot >= NUM_SLOTS || slot_owner[slot] < 0) {
       run.error("event for slot %u, which has no chunk", slot);
@@ -584,8 +713,16 @@ struct Bench {
     }
     int k = slot_owner[slot];
     Chunk& c = chunks[size_t(k)];
-    if (c.h2c != h2c || !c.taken || (!h2c && !c.going)) {
-      run.error("event for slot %u (h2c %d) does not match its chunk", slot, int(h2c));
+    if (c.h2c != h2c || !c.entered || (!h2c && !c.going && !c.drop_sent) || drop != c.drop_sent) {
+      run.error("event for slot %u (h2c %d, drop %d) does not match its chunk", slot, int(h2c), int(drop));
+      return;
+    }
+    if (!c.h2c) pool_held -= c.pool_entries;
+    if (drop) {
+      c.done = true;
+      slot_owner[slot] = -1;
+      drops_done++;
+      run.progress();
       return;
     }
     // h2c: every read returned and every buffer write answered. c2h: every buffer read returned.
@@ -613,13 +750,20 @@ struct Bench {
             unsigned(st.raw()));
       return;
     }
+    bool closed = c.close_status && unsigned(st.raw()) == c.close_status;
     if (c.after_stop || c.after_read_stop) {
-      CHECK(run, st.ok() || xfer || internal, "slot %u after the stop: status %x", slot, unsigned(st.raw()));
+      CHECK(run, st.ok() || xfer || internal || closed, "slot %u after the stop: status %x", slot,
+            unsigned(st.raw()));
       // Beats dropped once moves stop leave the data incomplete, whatever the status
       if (c.h2c && st.ok() && !c.after_stop) check_h2c_data(k);
       return;
     }
-    if (c.h2c && c.read_error && c.buffer_error) {
+    if (c.h2c && c.close_status) {
+      // The closing piece's status, unless an error of an earlier piece came first
+      CHECK(run, closed || (c.read_error && xfer) || (c.buffer_error && internal),
+            "slot %u closed with %x: status %x", slot, c.close_status, unsigned(st.raw()));
+      closed_done++;
+    } else if (c.h2c && c.read_error && c.buffer_error) {
       CHECK(run, xfer || internal, "slot %u: status %x, expected an error", slot, unsigned(st.raw()));
     } else if (c.h2c && c.read_error) {
       CHECK(run, xfer, "slot %u: status %x, expected Data Transfer Error", slot, unsigned(st.raw()));
@@ -631,6 +775,7 @@ struct Bench {
     }
     if (c.h2c && st.ok()) check_h2c_data(k);
     if (c.h2c && !st.ok()) check_h2c_written(k);
+    if (c.h2c && c.close_status && !c.read_error && !c.buffer_error) check_h2c_data(k);
   }
 
   // Whatever the status, every byte a chunk wrote is its own host data
@@ -668,7 +813,7 @@ struct Bench {
   // Host bytes of every finished c2h chunk, once their beats have all gone
   void check_c2h_data() {
     for (const auto& c : chunks) {
-      if (c.h2c || !c.done || c.status != 0) continue;
+      if (c.h2c || !c.done || c.status != 0 || c.drop) continue;
       for (unsigned i = 0; i < c.total(); i++) {
         uint64_t a = c.host_addr(i);
         if (host_count[a] != 1 || host_mem[a] != c.data[i]) {
@@ -706,6 +851,7 @@ struct Bench {
     dut->eval();
 
     bool dmac_fire = dut->dmac_valid_i && dut->dmac_ready_o;
+    check_piece_wait();
     bool dgo_fire = dut->dgo_valid_i && dut->dgo_ready_o;
     if (dgo_at_once) CHECK(run, !dut->dgo_valid_i || dut->dgo_ready_o, "dgo for slot %u held back", dut->dgo_i);
     if (hold_devt && dgo_fire) dgos_held++;
@@ -768,7 +914,11 @@ struct Bench {
     } else {
       if (dmac_fire) on_dmac();
       if (dgo_fire) {
-        chunks[size_t(dgo_on)].going = true;
+        pool_low -= chunks[size_t(dgo_on)].pool_entries;
+        if (chunks[size_t(dgo_on)].drop)
+          chunks[size_t(dgo_on)].drop_sent = true;
+        else
+          chunks[size_t(dgo_on)].going = true;
         if (!move_en) chunks[size_t(dgo_on)].after_stop = true;
         dgo_on = -1;
         run.progress();
@@ -794,6 +944,25 @@ struct Bench {
       run.finish();
     }
     run.check_watchdog();
+  }
+
+  // A c2h piece waits only for a pool entry for the piece after it, and only while the pool may
+  // be full. A freed entry takes a few cycles to come back through the free list.
+  void check_piece_wait() {
+    if (!dut->dmac_valid_i || dut->dmac_ready_o || dmac_on < 0) {
+      piece_wait = 0;
+      return;
+    }
+    const Chunk& c = chunks[size_t(dmac_on)];
+    if (c.h2c) return;
+    bool more = piece_more(c);
+    CHECK(run, more && move_en, "c2h piece (more %d) held back while moves are %s", int(more),
+          move_en ? "on" : "stopped");
+    pool_waits++;
+    if (pool_low + 1 >= POOL_ENTRIES) full_pool_waits++;
+    piece_wait = pool_held + 1 < POOL_ENTRIES ? piece_wait + 1 : 0;
+    CHECK(run, piece_wait <= 6, "c2h piece held for %u cycles with at most %u pool entries in use", piece_wait,
+          pool_held);
   }
 
   bool all_done() const {
@@ -855,6 +1024,12 @@ struct Bench {
     clear_now = true;
     dgo_on = -1;
     go_wait.clear();
+    if (dmac_on >= 0 && chunks[size_t(dmac_on)].taken) {
+      dmac_on = -1;
+      piece_first_seg = 0;
+      piece_offset = 0;
+    }
+    pool_held = pool_low = 0;
     for (auto& c : chunks) {
       if (c.taken && !c.done) {
         c.done = true;
@@ -885,6 +1060,9 @@ struct Bench {
     }
     std::fill(slot_owner.begin(), slot_owner.end(), -1);
     dmac_on = dgo_on = hrdb_on = b_on = -1;
+    piece_first_seg = 0;
+    piece_offset = 0;
+    pool_held = pool_low = 0;
     go_wait.clear();
     host_reads.clear();
     buf_aws.clear();
@@ -1139,6 +1317,141 @@ static void test_h2c_pair_error(Bench& b) {
   CHECK(b.run, b.bad_interleaved >= 50, "only %llu bad beats among open reads", (unsigned long long)b.bad_interleaved);
 }
 
+// ------------------------------------------------------------------
+// Chunk pieces
+// ------------------------------------------------------------------
+static void report_pieces(Bench& b) {
+  b.run.note("%llu pieces taken, %llu drops, %llu closed h2c chunks, at least %u pool entries in use at once",
+             (unsigned long long)b.pieces_taken, (unsigned long long)b.drops_done, (unsigned long long)b.closed_done,
+             b.max_pool_low);
+  b.run.note("%llu cycles a piece waited for the pool, %llu of them with the pool full",
+             (unsigned long long)b.pool_waits, (unsigned long long)b.full_pool_waits);
+}
+
+// Every I/O chunk in pieces of data blocks from 4 bytes to 4 KiB, each block at any dword of a
+// host page, some crossing into the next page
+static void test_pieces(Bench& b) {
+  b.fw_percent = 20;
+  b.piece_percent = 100;
+  b.max_block = 1024;
+  b.ready_percent = 70;
+  b.min_latency = 1;
+  b.max_latency = 300;
+  traffic(b, 300, 50);
+  report_pieces(b);
+  CHECK(b.run, b.pieces_taken >= 1000, "only %llu pieces", (unsigned long long)b.pieces_taken);
+}
+
+// One chunk of 1,024 four-byte data blocks each way: one block a piece to the slot, and two a
+// piece from the slot, which fills 511 pool entries. Then the same on many slots at once.
+static void test_tiny_pieces(Bench& b) {
+  b.fw_percent = 0;
+  b.piece_percent = 100;
+  b.min_len = b.max_len = 4096;
+  b.max_block = 4;
+  b.chunk_percent = 100;
+  b.pair_percent = 0;
+  traffic(b, 1, 100);
+  b.pair_percent = 100;
+  traffic(b, 1, 0);
+  CHECK(b.run, b.max_pool_low >= 511, "a 1,024-block chunk held only %u pool entries", b.max_pool_low);
+  b.pair_percent = 50;
+  b.ready_percent = 80;
+  b.max_go_delay = 300;
+  traffic(b, 24, 50);
+  report_pieces(b);
+}
+
+// Many slots hold chunks of small pieces while their dgo waits
+static void test_pieces_many_slots(Bench& b) {
+  b.fw_percent = 0;
+  b.piece_percent = 100;
+  b.max_block = 96;
+  b.chunk_percent = 100;
+  b.max_go_delay = 2000;
+  b.ready_percent = 80;
+  b.run.watchdog = 20000;
+  traffic(b, 200, 30);
+  report_pieces(b);
+  CHECK(b.run, b.max_pool_low >= 300, "at most %u pool entries in use", b.max_pool_low);
+}
+
+// Slot-to-host chunks that end with a drop, with and without pieces
+static void test_drops(Bench& b) {
+  b.piece_percent = 50;
+  b.drop_percent = 50;
+  b.max_block = 512;
+  b.ready_percent = 70;
+  traffic(b, 400, 30);
+  report_pieces(b);
+  CHECK(b.run, b.drops_done >= 100, "only %llu drops", (unsigned long long)b.drops_done);
+}
+
+// Chunks cut short by a closing piece: an h2c chunk ends with the closing status once its earlier
+// pieces are in, and a c2h chunk gets a drop. Some reads fail too.
+static void test_closing(Bench& b) {
+  b.piece_percent = 100;
+  b.close_percent = 40;
+  b.max_block = 256;
+  b.ready_percent = 70;
+  b.min_latency = 20;
+  b.max_latency = 400;
+  b.read_error_percent = 3;
+  traffic(b, 400, 50);
+  report_pieces(b);
+  CHECK(b.run, b.closed_done >= 50, "only %llu closed h2c chunks", (unsigned long long)b.closed_done);
+  CHECK(b.run, b.drops_done >= 50, "only %llu c2h chunks closed and dropped", (unsigned long long)b.drops_done);
+}
+
+// Slot-to-host chunks of 4- to 16-byte blocks with dgo held back, so the pool fills and dmac
+// waits until a move or drop frees entries
+static void test_pool_full(Bench& b) {
+  b.fw_percent = 0;
+  b.piece_percent = 100;
+  b.drop_percent = 30;
+  b.min_len = 2048;
+  b.max_block = 16;
+  b.chunk_percent = 100;
+  b.max_go_delay = 3000;
+  b.run.watchdog = 20000;
+  traffic(b, 40, 0);
+  report_pieces(b);
+  CHECK(b.run, b.full_pool_waits >= 100, "only %llu cycles of waiting at a full pool",
+        (unsigned long long)b.full_pool_waits);
+}
+
+// Fill the pool with dgo held, stop moves, so that the waiting piece and every later one are taken
+// at once, then clear. A chunk of 1,024 four-byte blocks must then find the pool empty.
+static void test_clear_full_pool(Bench& b) {
+  for (int round = 0; round < 3; round++) {
+    b.fw_percent = 0;
+    b.piece_percent = 100;
+    b.max_block = 8;
+    b.pair_percent = 100;
+    b.h2c_percent = 0;
+    b.chunk_percent = 100;
+    b.hold_go = true;
+    b.to_send = -1;
+    uint64_t limit = b.run.cycle + 20000;
+    while (b.full_pool_waits < 50 + 100 * uint64_t(round) && b.run.cycle < limit) b.step();
+    CHECK(b.run, b.pool_low + 1 >= POOL_ENTRIES, "pool not full (%u entries in use)", b.pool_low);
+    b.to_send = 0;
+    b.stop_reads();
+    b.stop_moves();
+    b.drain(b.run.cycle + 100000);
+    b.hold_go = false;
+    b.clear();
+    b.min_len = b.max_len = 4096;
+    b.max_block = 4;
+    traffic(b, 1, 0);
+    b.min_len = 4;
+    b.pair_percent = 70;
+    b.max_block = 4096;
+    traffic(b, 40, 50);
+  }
+  report_pieces(b);
+}
+
 int main(int argc, char** argv) {
   Run run;
   run.test = "random";
@@ -1181,6 +1494,27 @@ int main(int argc, char** argv) {
   } else if (t == "stop_gated") {
     b.gate = true;
     test_stop(b, false);
+  } else if (t == "pieces") {
+    test_pieces(b);
+  } else if (t == "tiny_pieces") {
+    test_tiny_pieces(b);
+  } else if (t == "pieces_many_slots") {
+    test_pieces_many_slots(b);
+  } else if (t == "drops") {
+    test_drops(b);
+  } else if (t == "closing") {
+    test_closing(b);
+  } else if (t == "pool_full") {
+    test_pool_full(b);
+  } else if (t == "clear_full_pool") {
+    test_clear_full_pool(b);
+  } else if (t == "stop_pieces") {
+    b.piece_percent = 50;
+    b.close_percent = 20;
+    b.drop_percent = 20;
+    b.max_block = 256;
+    test_stop(b, false);
+    report_pieces(b);
   } else if (t == "random") {
     test_random(b);
   } else if (t == "random_gated") {

@@ -2,12 +2,14 @@ tn_dma
 ~~~~~~
 
 tn_dma moves chunk data between host memory and the 4 KiB buffer slots. A
-chunk arrives on ``dmac`` with its slot, the slot's buffer address and up to
-two host segments from tn_prp. Host-to-slot (h2c) chunks start at once.
-Slot-to-host (c2h) chunks are written to a per-slot descriptor RAM
-(``tn_ram_1r1w``, 128 x 194 bits) and start when tn_cmd sends ``dgo`` for
-the slot, after the back end has filled it. Each chunk ends with one
-``devt`` event carrying its slot, direction and status.
+chunk arrives on ``dmac`` as one or more pieces, each with its slot, the
+buffer address of its first byte and up to two host segments from tn_prp.
+A PRP chunk is always one piece, and an SGL chunk of many data blocks takes
+several. Host-to-slot (h2c) pieces start at once. Slot-to-host (c2h) pieces
+are kept in a per-slot descriptor RAM and a piece pool, and start when
+tn_cmd sends ``dgo`` for the slot, after the back end has filled it. Each
+chunk ends with one ``devt`` event carrying its slot, direction and status,
+sent after every piece of it.
 
 Chunk data is packed in the buffer from the chunk's buffer address, while a
 host segment can start at any dword. For an I/O chunk the buffer address is
@@ -17,9 +19,16 @@ the end of that page. Both directions rotate bytes between host lanes and
 buffer lanes by ``(buffer address - host address) mod 32``, with a single
 32-byte rotator per direction.
 
-The RTL is ``tn_dma`` (intake, descriptor RAM, ``dgo`` queue, event merge),
-``tn_dma_h2c`` with its slot writer ``tn_dma_h2c_wr``, and ``tn_dma_c2h``,
-whose beat FIFO is a ``tn_ram_fifo`` without the bypass.
+A host segment may start at any dword of a host page and, with an SGL, run
+on into the next page. Both planners still cut host accesses at every
+4 KiB boundary, because they cut at every 512-byte (read) or 256-byte
+(write) block, and carry the address into the page number when a step ends
+on a block boundary.
+
+The RTL is ``tn_dma`` (intake and event merge), ``tn_dma_h2c`` with its slot
+writer ``tn_dma_h2c_wr``, ``tn_dma_pool`` (c2h descriptors, piece pool,
+``dgo`` queue and walker), and ``tn_dma_c2h``, whose beat FIFO is a
+``tn_ram_fifo`` without the bypass.
 
 Host to slot
 ^^^^^^^^^^^^
@@ -99,6 +108,21 @@ counts until its last beat has left the pipeline and a write until its B
 response. The chunk's ``devt`` goes out when every read of the chunk has
 been planned and both counts are zero.
 
+Pieces of one chunk share its table entry. The first piece takes a free
+entry, and while ``more`` is set the entry stays open, so the next piece
+goes to the same entry without needing a free one. The planner takes one
+piece at a time, as it took chunks, and the entry is marked planned only
+when the piece with ``more`` clear has been planned. The read count is 7
+bits, since one chunk can hold all 64 trackers, and the write count 12
+bits, since a chunk of 1,024 four-byte blocks makes over a thousand buffer
+bursts.
+
+A piece with an error status is a closing piece (no segments, ``more``
+clear). It records its status in the entry if no error is there yet and
+marks the entry planned, so the ``devt`` carries that status once the reads
+of the earlier pieces are back and their writes answered. The first error
+of a chunk decides its status, whichever piece it came from.
+
 ``hrd_en_i`` from tn_ctl falls at a controller reset, an FLR and an abrupt
 shutdown. From then on the planner issues no read. A read already presented
 on ``hrd`` stays up until tn_hif takes it. The chunk being planned, and any
@@ -118,8 +142,61 @@ allowance the interface specification gives.
 Slot to host
 ^^^^^^^^^^^^
 
-The c2h planner cuts each segment into host write bursts, one per 256-byte
-host block, so a burst is at most 8 beats and never crosses 4 KiB. For each
+The first piece of a c2h chunk is written to the descriptor RAM entry of its
+slot. Every later piece goes to the piece pool, and each stored piece that
+has ``more`` set also stores the index of the pool entry its successor will
+use. That index is taken from the free list when the piece arrives, so a
+chunk is a linked list starting at its slot and no entry is ever written
+twice. Later pieces keep only the page offset of their buffer address,
+because every piece of a chunk lies in the same slot. A piece with ``more``
+set waits on ``dmac`` while the free list is empty. The pool holds one worst
+chunk, 1,024 four-byte data blocks in 512 pieces.
+
+The free list works like tn_cmd's slot list. After a clear every entry is
+handed out once from a counter, and freed entries come back through a FIFO
+in a RAM, so the clear empties the pool in one cycle.
+
+Every ``dgo`` goes to the queue described below. The walker takes the head,
+reads the slot's descriptor and hands the piece to the planner, then reads
+the next piece from the pool and frees each pool entry once its piece has
+been taken. The next index is registered before the pool is read, which
+costs one idle cycle a piece but keeps the RAM output off the RAM address.
+A ``dgo`` with ``drop`` set walks the list the same way without handing
+anything to the planner, and its last piece raises a ``devt`` with ``drop``
+set and success status. A drop is answered whatever ``move_en_i`` is.
+Drop events share the c2h turn of the event merge, behind the planner's
+events.
+
+For example, a 4 KiB read whose SGL has 1 KiB blocks at four host pages
+comes as two pieces of two segments. The first goes to the descriptor RAM
+with ``more`` set and the index of pool entry 0, the second to entry 0. On
+``dgo`` the walker sends both to the planner back to back, frees entry 0,
+and the planner raises one ``devt`` after the last burst of the second
+piece.
+
+A closing piece of a c2h chunk is stored like any last piece, with no
+segments, and tn_cmd drops the slot. While ``move_en_i`` is low a c2h piece
+is taken at once and not kept. Its list is closed with an empty last piece
+instead (in the descriptor RAM for a first piece, in the reserved pool entry
+for a later one), and later pieces of the same chunk are ignored, so a drop
+of that slot still frees exactly the entries the chunk took. Nothing is
+owed for such a chunk, and the clear that follows the stop frees the pool.
+
+=====================  ==========  ========================================
+Memory                 Size        Contents
+=====================  ==========  ========================================
+Descriptor RAM         128 x 204   First piece of each slot, ``more`` and
+                                   the next pool index
+Piece pool             512 x 176   Later pieces (segments, buffer page
+                                   offset, ``more``, next index)
+Free list FIFO         512 x 9     Pool entries freed since the clear
+=====================  ==========  ========================================
+
+All three are ``tn_ram_1r1w`` (the free list inside a ``tn_ram_fifo``).
+
+The c2h planner cuts each segment of a piece into host write bursts, one
+per 256-byte host block, so a burst is at most 8 beats and never crosses
+4 KiB. Only the last burst of a chunk's last piece ends the chunk. For each
 burst it reads the slot beats that cover it (at most 9, ``ARID`` 0, so they
 return in order) and reserves room for the burst's host beats in a 64-beat
 FIFO. The realigner combines the current and the previous slot beat into one
@@ -140,7 +217,7 @@ waits until every burst ahead of it has left the realigner and the ready
 queue, so events stay in chunk order.
 
 Every ``dgo`` is taken in the cycle it is valid, into a queue (``tn_fifo``)
-with room for one move per slot, and the planner takes moves from it in
+with room for one move or drop per slot, and the walker takes them in
 ``dgo`` order. A ``dgo`` that waited for the planner would hold a back-end
 read response in tn_cmd. The planner can wait for our event path, and there a
 write chunk's event waits in tn_cmd for the descriptor port. A back end that
@@ -167,6 +244,7 @@ h2c read answered poisoned, UR or CA   Data Transfer Error (00h/04h). The bad
                                        writes.
 Buffer B or R response not OKAY        Internal Error (00h/06h). A c2h chunk
                                        still sends its bursts to the host.
+h2c closing piece                      The closing piece's status
 =====================================  ======================================
 
 The first error of a chunk decides its status.
@@ -175,12 +253,12 @@ Power
 ^^^^^
 
 ``busy_o`` is high while tn_dma presents a valid, holds a beat in a
-pipeline stage, holds a queued move, plans a chunk that can make progress or
-has a chunk ready to report. A chunk waiting for host data or B responses is
+pipeline stage, holds a queued move or drop, walks a slot's pieces, plans a
+chunk that can make progress or has a chunk ready to report. A chunk waiting for host data or B responses is
 not busy. A 4 KiB c2h chunk keeps the unit busy for about 150 cycles.
 ``idle_o`` is high when no chunk is being moved and no host read or buffer
-transfer is outstanding. Descriptors waiting for ``dgo`` do not count,
-because tn_cmd tracks them.
+transfer is outstanding. Descriptors and pool pieces waiting for ``dgo`` do
+not count, because tn_cmd tracks them.
 
 The buffer B and R readies are low while ``rst_ni`` holds us in reset and
 rise on the first clock after it, from a flag that keeps ``busy_o`` high

@@ -62,9 +62,9 @@ module tn_c2h_done_chk
   logic overflow;
 
   assign dmac_fire = dmac_valid_i && dmac_ready_i && !dmac_i.h2c;
-  assign dgo_fire = dgo_valid_i && dgo_ready_i && !dgo_i.drop;
+  assign dgo_fire  = dgo_valid_i && dgo_ready_i && !dgo_i.drop;
   assign devt_fire = devt_valid_i && devt_ready_i && !devt_i.h2c && !devt_i.drop;
-  assign hwr_fire = hwr_valid_i && hwr_ready_i;
+  assign hwr_fire  = hwr_valid_i && hwr_ready_i;
 
   // Oldest move that still owes beats
   always_comb begin
@@ -80,9 +80,9 @@ module tn_c2h_done_chk
   end
 
   always_comb begin
-    slot_d = slot_q;
-    owed_d = owed_q;
-    count_d = count_q;
+    slot_d   = slot_q;
+    owed_d   = owed_q;
+    count_d  = count_q;
     overflow = 1'b0;
 
     if (hwr_fire && have_payer) begin
@@ -114,7 +114,7 @@ module tn_c2h_done_chk
 
   assign drop_fire = dgo_valid_i && dgo_ready_i && dgo_i.drop;
   assign drop_done = devt_valid_i && devt_ready_i && !devt_i.h2c && devt_i.drop;
-  assign drop_ok = drop_q[SIDX_W'(devt_i.slot)];
+  assign drop_ok   = drop_q[SIDX_W'(devt_i.slot)];
 
   always_comb begin
     drop_d = drop_q;
@@ -136,7 +136,7 @@ module tn_c2h_done_chk
       piece_open_q <= 1'b0;
     end else begin
       count_q <= count_d;
-      drop_q <= drop_d;
+      drop_q  <= drop_d;
       if (clr_i) begin
         piece_open_q <= 1'b0;
       end else if (dmac_fire) begin
@@ -149,8 +149,8 @@ module tn_c2h_done_chk
     slot_q <= slot_d;
     owed_q <= owed_d;
     if (dmac_fire) begin
-      need_q[SIDX_W'(dmac_i.slot)] <= (piece_open_q ? need_q[SIDX_W'(dmac_i.slot)] : '0)
-          + lines(dmac_i.seg0) + lines(dmac_i.seg1);
+      need_q[SIDX_W'(dmac_i.slot)] <= (piece_open_q ? need_q[SIDX_W'(dmac_i.slot)] : '0) +
+          lines(dmac_i.seg0) + lines(dmac_i.seg1);
     end
   end
 

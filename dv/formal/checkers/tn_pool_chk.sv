@@ -16,17 +16,17 @@ module tn_pool_chk
     input logic rst_ni,
     input logic clr_i,
 
-    input logic              alloc_i,
-    input logic [POOL_W-1:0] alloc_idx_i,
-    input slot_t             alloc_slot_i,
-    input logic              free_i,
-    input logic [POOL_W-1:0] free_idx_i,
-    input slot_t             walk_slot_i,
-    input logic              move_end_i,
-    input slot_t             move_slot_i,
-    input logic              drop_end_i,
-    input slot_t             drop_slot_i,
-    input logic [FREE_W-1:0] free_count_i
+    input logic               alloc_i,
+    input logic  [POOL_W-1:0] alloc_idx_i,
+    input slot_t              alloc_slot_i,
+    input logic               free_i,
+    input logic  [POOL_W-1:0] free_idx_i,
+    input slot_t              walk_slot_i,
+    input logic               move_end_i,
+    input slot_t              move_slot_i,
+    input logic               drop_end_i,
+    input slot_t              drop_slot_i,
+    input logic  [FREE_W-1:0] free_count_i
 );
 
   localparam int unsigned SIDX_W = (NUM_SLOTS > 1) ? $clog2(NUM_SLOTS) : 1;

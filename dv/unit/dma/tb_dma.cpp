@@ -194,6 +194,7 @@ struct Bench {
   // the dgo) a lower one.
   unsigned pool_held = 0, pool_low = 0, max_pool_low = 0;
   uint64_t pieces_taken = 0, pool_waits = 0, full_pool_waits = 0, drops_done = 0, closed_done = 0;
+  uint64_t page_crossings = 0;
   unsigned piece_wait = 0;
 
   // A valid the unit raises stays up with its payload until taken
@@ -306,6 +307,7 @@ struct Bench {
       uint64_t base = new_page();
       next_page++;
       c.segs.push_back({base + 4 * run.range(0, PAGE / 4 - 1), len});
+      if ((c.segs.back().addr & (PAGE - 1)) + len > PAGE) page_crossings++;
       left -= len;
     }
     for (size_t k = 0; k < c.segs.size();) {
@@ -1326,6 +1328,7 @@ static void report_pieces(Bench& b) {
              b.max_pool_low);
   b.run.note("%llu cycles a piece waited for the pool, %llu of them with the pool full",
              (unsigned long long)b.pool_waits, (unsigned long long)b.full_pool_waits);
+  b.run.note("%llu data blocks cross a host page", (unsigned long long)b.page_crossings);
 }
 
 // Every I/O chunk in pieces of data blocks from 4 bytes to 4 KiB, each block at any dword of a
@@ -1340,6 +1343,8 @@ static void test_pieces(Bench& b) {
   traffic(b, 300, 50);
   report_pieces(b);
   CHECK(b.run, b.pieces_taken >= 1000, "only %llu pieces", (unsigned long long)b.pieces_taken);
+  CHECK(b.run, b.page_crossings >= 100, "only %llu data blocks cross a host page",
+        (unsigned long long)b.page_crossings);
 }
 
 // One chunk of 1,024 four-byte data blocks each way: one block a piece to the slot, and two a

@@ -175,7 +175,9 @@ and the planner raises one ``devt`` after the last burst of the second
 piece.
 
 A closing piece of a c2h chunk is stored like any last piece, with no
-segments, and tn_cmd drops the slot. While ``move_en_i`` is low a c2h piece
+segments, and tn_cmd drops the slot. The planner needs at least one byte in
+every piece it is given, because its event comes from the last burst, so a
+move never walks a closing piece (``MovePieceHasData`` checks this). While ``move_en_i`` is low a c2h piece
 is taken at once and not kept. Its list is closed with an empty last piece
 instead (in the descriptor RAM for a first piece, in the reserved pool entry
 for a later one), and later pieces of the same chunk are ignored, so a drop

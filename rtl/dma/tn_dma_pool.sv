@@ -392,4 +392,29 @@ module tn_dma_pool
   `TN_ASSERT_IMPL(MovePieceHasData, piece_valid_o,
                   (piece_seg0_o.len != '0) || (piece_seg1_o.len != '0), clk_i, rst_ni)
 
+`ifndef SYNTHESIS
+  // Entries handed out and not yet freed, kept for the checks only
+  logic [POOL_DEPTH-1:0] handed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      handed_q <= '0;
+    end else if (clr_i) begin
+      handed_q <= '0;
+    end else begin
+      if (freed) begin
+        handed_q[freed_idx] <= 1'b0;
+      end
+      if (alloc) begin
+        handed_q[alloc_idx] <= 1'b1;
+      end
+    end
+  end
+
+  `TN_ASSERT_IMPL(NoDoubleHandOut, alloc, !handed_q[alloc_idx], clk_i, rst_ni && !clr_i)
+  `TN_ASSERT_IMPL(NoDoubleFree, freed, handed_q[freed_idx], clk_i, rst_ni && !clr_i)
+  `TN_ASSERT(FreeCountMatches, 32'(free_count) + unsigned'($countones(handed_q)) == POOL_DEPTH,
+             clk_i, rst_ni && !clr_i)
+`endif
+
 endmodule

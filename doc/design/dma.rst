@@ -12,8 +12,9 @@ chunk ends with one ``devt`` event carrying its slot, direction and status,
 sent after every piece of it.
 
 Chunk data is packed in the buffer from the chunk's buffer address, while a
-host segment can start at any dword. For an I/O chunk the buffer address is
-the start of its slot. A firmware transfer uses its own buffer address,
+host segment can start at any dword. For an I/O chunk the first piece starts
+at its slot, and each later piece at the slot address plus the bytes of the
+pieces before it. A firmware transfer uses its own buffer address,
 which may have any offset in its 4 KiB page, but the transfer must not cross
 the end of that page. Both directions rotate bytes between host lanes and
 buffer lanes by ``(buffer address - host address) mod 32``, with a single
@@ -33,7 +34,7 @@ writer ``tn_dma_h2c_wr``, ``tn_dma_pool`` (c2h descriptors, piece pool,
 Host to slot
 ^^^^^^^^^^^^
 
-The planner takes one chunk at a time into a 16-entry chunk table and cuts
+The planner takes one piece at a time into a 16-entry chunk table and cuts
 each segment into host reads, one per 512-byte host block, at one read a
 cycle. A 4 KiB chunk whose first segment starts at offset 4 therefore needs
 nine reads: 508 bytes, seven of 512 bytes, and one of 4 bytes for the

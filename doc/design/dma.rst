@@ -175,6 +175,21 @@ with ``more`` set and the index of pool entry 0, the second to entry 0. On
 and the planner raises one ``devt`` after the last burst of the second
 piece.
 
+Small blocks cost one host access each, and the walker takes two cycles a
+piece, so such chunks move well below the rate of page-sized blocks.
+
+=============================================  ===========  ==================
+Chunk of 1,024 four-byte blocks                Cycles       Test
+=============================================  ===========  ==================
+To the slot, one block a piece (1,024 pieces)  2,286        dma/tiny_pieces,
+                                                            seed 1
+From the slot, two blocks a piece (512)        3,186        dma/tiny_pieces,
+                                                            seed 1
+=============================================  ===========  ==================
+
+The cycles count from the first piece offered to the event, with host reads
+answered after 10 to 200 cycles.
+
 A closing piece of a c2h chunk is stored like any last piece, with no
 segments, and tn_cmd drops the slot. The planner needs at least one byte in
 every piece it is given, because its event comes from the last burst, so a

@@ -1356,9 +1356,13 @@ static void test_tiny_pieces(Bench& b) {
   b.max_block = 4;
   b.chunk_percent = 100;
   b.pair_percent = 0;
+  uint64_t start = b.run.cycle;
   traffic(b, 1, 100);
+  b.run.note("1,024-block chunk to the slot in %llu cycles", (unsigned long long)(b.run.cycle - start));
   b.pair_percent = 100;
+  start = b.run.cycle;
   traffic(b, 1, 0);
+  b.run.note("1,024-block chunk from the slot in %llu cycles", (unsigned long long)(b.run.cycle - start));
   CHECK(b.run, b.max_pool_low >= 511, "a 1,024-block chunk held only %u pool entries", b.max_pool_low);
   b.pair_percent = 50;
   b.ready_percent = 80;

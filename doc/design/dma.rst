@@ -187,7 +187,8 @@ From the slot, two blocks a piece (512)        3,186        dma/tiny_pieces,
                                                             seed 1
 =============================================  ===========  ==================
 
-The cycles count from the first piece offered to the event, with host reads
+The cycles run from the first piece offered until the unit has been idle for
+8 cycles after the event, with host reads
 answered after 10 to 200 cycles.
 
 A closing piece of a c2h chunk is stored like any last piece, with no

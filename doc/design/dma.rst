@@ -188,8 +188,7 @@ From the slot, two blocks a piece (512)        3,186        dma/tiny_pieces,
 =============================================  ===========  ==================
 
 The cycles run from the first piece offered until the unit has been idle for
-8 cycles after the event, with host reads
-answered after 10 to 200 cycles.
+8 cycles after the event, with host reads answered after 10 to 200 cycles.
 
 A closing piece of a c2h chunk is stored like any last piece, with no
 segments, and tn_cmd drops the slot. The planner needs at least one byte in

@@ -190,28 +190,6 @@ From the slot, two blocks a piece (512)        3,186        dma/tiny_pieces,
 The cycles run from the first piece offered until the unit has been idle for
 8 cycles after the event, with host reads answered after 10 to 200 cycles.
 
-A closing piece of a c2h chunk is stored like any last piece, with no
-segments, and tn_cmd drops the slot. The planner needs at least one byte in
-every piece it is given, because its event comes from the last burst, so a
-move never walks a closing piece (``MovePieceHasData`` checks this). While ``move_en_i`` is low a c2h piece
-is taken at once and not kept. Its list is closed with an empty last piece
-instead (in the descriptor RAM for a first piece, in the reserved pool entry
-for a later one), and later pieces of the same chunk are ignored, so a drop
-of that slot still frees exactly the entries the chunk took. Nothing is
-owed for such a chunk, and the clear that follows the stop frees the pool.
-
-=====================  ==========  ========================================
-Memory                 Size        Contents
-=====================  ==========  ========================================
-Descriptor RAM         128 x 204   First piece of each slot, ``more`` and
-                                   the next pool index
-Piece pool             512 x 176   Later pieces (segments, buffer page
-                                   offset, ``more``, next index)
-Free list FIFO         512 x 9     Pool entries freed since the clear
-=====================  ==========  ========================================
-
-All three are ``tn_ram_1r1w`` (the free list inside a ``tn_ram_fifo``).
-
 The c2h planner cuts each segment of a piece into host write bursts, one
 per 256-byte host block, so a burst is at most 8 beats and never crosses
 4 KiB. Only the last burst of a chunk's last piece ends the chunk. For each
@@ -234,6 +212,18 @@ beats still owed to tn_hif. A chunk whose last burst is dropped sends its
 waits until every burst ahead of it has left the realigner and the ready
 queue, so events stay in chunk order.
 
+A closing piece of a c2h chunk is stored like any last piece, with no
+segments, and tn_cmd drops the slot. The planner needs at least one byte in
+every piece it is given, because its event comes from the last burst, so a
+move never walks a closing piece (``MovePieceHasData`` checks this).
+
+While ``move_en_i`` is low a c2h piece is taken at once and not kept. Its
+list is closed with an empty last piece instead (in the descriptor RAM for
+a first piece, in the reserved pool entry for a later one), and later
+pieces of the same chunk are ignored, so a drop of that slot still frees
+exactly the entries the chunk took. Nothing is owed for such a chunk, and
+the clear that follows the stop frees the pool.
+
 Every ``dgo`` is taken in the cycle it is valid, into a queue (``tn_fifo``)
 with room for one move or drop per slot, and the walker takes them in
 ``dgo`` order. A ``dgo`` that waited for the planner would hold a back-end
@@ -249,6 +239,18 @@ The c2h ``devt`` is sent when the chunk's last burst has been accepted by
 tn_hif. Every buffer read of the chunk has returned by then, because that
 burst's beats were all in the FIFO. tn_cq issues the CQE after this event,
 and tn_hif keeps W in AW order, so the host sees the data first.
+
+=====================  ==========  ========================================
+Memory                 Size        Contents
+=====================  ==========  ========================================
+Descriptor RAM         128 x 204   First piece of each slot, ``more`` and
+                                   the next pool index
+Piece pool             512 x 176   Later pieces (segments, buffer page
+                                   offset, ``more``, next index)
+Free list FIFO         512 x 9     Pool entries freed since the clear
+=====================  ==========  ========================================
+
+All three are ``tn_ram_1r1w`` (the free list inside a ``tn_ram_fifo``).
 
 Errors
 ^^^^^^

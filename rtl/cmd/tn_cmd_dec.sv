@@ -5,8 +5,8 @@
 // range over three stages. The last stage routes the command: a failed or
 // aborted I/O command completes at once, a good Flush or Write Zeroes goes to
 // the direct queue while it has room, any other good one enters the dispatch
-// queue, Create I/O SQ/CQ run through tn_qtab, and other admin commands go to
-// the firmware mailbox.
+// queue, Create I/O SQ/CQ run through tn_qtab, and other admin commands with
+// PSDT 00b go to the firmware mailbox.
 module tn_cmd_dec
   import tn_pkg::*;
   import tn_cmd_pkg::*;
@@ -264,6 +264,7 @@ module tn_cmd_dec
   logic all_ns;
   logic ns_ok;
   logic field_bad;
+  logic admin_psdt_bad;
   logic mdts_bad;
   logic prp_bad;
   status_t io_status;
@@ -292,11 +293,14 @@ module tn_cmd_dec
   assign ns = ns_i[ns_index];
   assign all_ns = (kind == K_FLUSH) && (s1_q.nsid == '1);
   assign ns_ok = all_ns || (nsid_in_range && ns.active);
-  assign field_bad = (s1_q.fuse != '0) || (s1_q.psdt != '0);
+  // PSDT 01b and 10b select an SGL on Read, Write and DSM, and Flush and
+  // Write Zeroes ignore them. Admin commands take PRPs only.
+  assign field_bad = (s1_q.fuse != '0) || (s1_q.psdt == 2'b11);
+  assign admin_psdt_bad = (s1_q.psdt != '0);
   assign mdts_bad = ((kind == K_READ) || (kind == K_WRITE))
       && (ns.bs4k ? (s1_q.nlb[15:MDTS] != '0) : (s1_q.nlb[15:MDTS+3] != '0));
   assign prp_bad = ((kind == K_READ) || (kind == K_WRITE) || (kind == K_DSM))
-      && (s1_q.prp1[1:0] != '0);
+      && (s1_q.psdt == '0) && (s1_q.prp1[1:0] != '0);
 
   always_comb begin
     io_status = STATUS_OK;
@@ -322,7 +326,7 @@ module tn_cmd_dec
 
   always_comb begin
     create_status = STATUS_OK;
-    if (field_bad) begin
+    if (admin_psdt_bad || (s1_q.fuse != '0)) begin
       create_status = ST_FIELD;
     end else if ((qid == '0) || (32'(qid) >= NUM_Q)) begin
       create_status = ST_QID;
@@ -352,7 +356,12 @@ module tn_cmd_dec
     s2_d.ns = all_ns ? '0 : ns_index;
     s2_d.all_ns = all_ns;
     s2_d.bs4k = ns.bs4k;
-    s2_d.status = admin ? create_status : io_status;
+    s2_d.status = io_status;
+    if (create_sq || create_cq) begin
+      s2_d.status = create_status;
+    end else if (admin) begin
+      s2_d.status = admin_psdt_bad ? ST_FIELD : STATUS_OK;
+    end
     s2_d.range_check = !admin && ((kind == K_READ) || (kind == K_WRITE) || (kind == K_WZ));
     s2_d.lo_sum = {1'b0, s1_q.cdw10} + {17'd0, s1_q.nlb};
     s2_d.slba_hi = s1_q.cdw11;
@@ -448,11 +457,12 @@ module tn_cmd_dec
     end
   end
 
+  // An admin command for the mailbox with PSDT set completes here instead
   assign to_cpl = (s4_q.route == ROUTE_IO) ? !status_is_ok(
       final_status
-  ) : ((s4_q.route == ROUTE_CREATE) && (!status_is_ok(
+  ) : (!status_is_ok(
       s4_q.status
-  ) || qop_done_q));
+  ) || ((s4_q.route == ROUTE_CREATE) && qop_done_q));
 
   // tn_ctl must see the hit before the completion note of the same command,
   // or the slot's count could close it as not aborted first.
@@ -498,7 +508,7 @@ module tn_cmd_dec
           fua: s4_q.direct.fua
       };
 
-  assign mb_valid_o = s4_valid_q && (s4_q.route == ROUTE_MB);
+  assign mb_valid_o = s4_valid_q && (s4_q.route == ROUTE_MB) && status_is_ok(s4_q.status);
   assign mb_tag_o = s4_q.tag;
 
   assign qop_valid_o = s4_valid_q && (s4_q.route == ROUTE_CREATE) && status_is_ok(

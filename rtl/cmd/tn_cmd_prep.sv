@@ -152,6 +152,7 @@ module tn_cmd_prep
   logic [15:0] nlb;
   logic [ 7:0] ranges;
   logic [16:0] blocks;
+  logic        sgl;
 
   assign prp1 = ctx_rdata_i[255:192];
   assign prp2 = ctx_rdata_i[319:256];
@@ -159,6 +160,9 @@ module tn_cmd_prep
   assign nlb = ctx_rdata_i[399:384];
   assign ranges = ctx_rdata_i[327:320];
   assign blocks = {1'b0, nlb} + 17'd1;
+
+  // Decode has refused PSDT 11b, and DPTR keeps its place as SGL1
+  assign sgl = (ctx_rdata_i[15:14] != '0);
 
   always_comb begin
     job_d = '0;
@@ -174,11 +178,20 @@ module tn_cmd_prep
     job_d.h2c = read_xfer_q.h2c;
     job_d.xfer_seq = read_xfer_q.seq;
 
-    prp_d = '{tag: job_d.tag, prp1: prp1, prp2: prp2, offset: '0, length: '0, total: '0, sgl: 1'b0};
+    prp_d = '{
+        tag: job_d.tag,
+        prp1: prp1,
+        prp2: prp2,
+        offset: '0,
+        length: '0,
+        total: '0,
+        sgl: 1'b0
+    };
     needs_prp_d = 1'b1;
 
     case (job_d.kind)
       K_READ, K_WRITE: begin
+        prp_d.sgl = sgl;
         job_d.last_chunk = read_cmd_q.bs4k ? chunk_t'(nlb) : chunk_t'(nlb >> 3);
         job_d.slba_lo = slba[15:0];
         job_d.slba_hi = slba[63:16];
@@ -189,6 +202,7 @@ module tn_cmd_prep
         prp_d.total = prp_d.length;
       end
       K_DSM: begin
+        prp_d.sgl = sgl;
         job_d.nlb = {8'd0, ranges};
         job_d.fua = ctx_rdata_i[354];
         prp_d.length = (xlen_t'(ranges) + 1'b1) << 4;

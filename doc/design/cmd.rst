@@ -4,7 +4,9 @@ tn_cmd
 tn_cmd takes every SQE that tn_sqf fetches and decides what happens to it.
 I/O commands are checked and then split into 4 KiB chunks, each of which
 gets a buffer slot, its host segments from tn_prp, a data move in tn_dma
-and a descriptor for the back end. Create I/O SQ and Create I/O CQ run
+and a descriptor for the back end. A chunk of an SGL command may reach us
+as several records, and each record goes to tn_dma as one piece of the
+chunk. Create I/O SQ and Create I/O CQ run
 through tn_qtab. Every other admin command waits in the mailbox for
 firmware. Per-tag progress counts the chunks that are done and sends the
 completion request to tn_cq once the last one is.
@@ -60,7 +62,10 @@ admin commands go to the mailbox queue and raise ``evt_admin_cmd_o``.
 Dispatch has two parts. ``tn_cmd_prep`` takes the next job, reads its SQE
 from the context RAM and sends the PRP request (PRP1, PRP2, offset 0,
 length (NLB + 1) times the block size) in the cycle the job enters a
-four-deep job queue. tn_prp can then walk a list while the chunks of the
+four-deep job queue. For a Read, Write or DSM with PSDT 01b or 10b the
+request has ``sgl`` set, and PRP1 and PRP2 then carry SGL1 as it stands in
+the SQE, so tn_prp gets the descriptor's address in ``prp1`` and its length
+and identifier in ``prp2``. tn_prp can then walk a list while the chunks of the
 previous command are still being sent. ``tn_cmd_disp`` takes jobs in order
 and sends their chunks. Firmware transfers are jobs of the same queue, so
 the PRP requests and the PRP records stay in one order.
@@ -95,9 +100,9 @@ of chunk:
 ===================  ==========================================================
 Chunk                After dmac is taken
 ===================  ==========================================================
-Read                 Descriptor to the back end at once. A good response
-                     sends ``dgo``, and the chunk is done when tn_dma reports
-                     the slot sent.
+Read                 Descriptor to the back end once tn_dma has the last
+                     piece. A good response sends ``dgo``, and the chunk is
+                     done when tn_dma reports the slot sent.
 Write                Descriptor when tn_dma reports the slot filled. The
                      chunk is done on the back-end response.
 Dataset Management   Like a write of (NR + 1) x 16 bytes, with one DSM
@@ -113,6 +118,58 @@ A descriptor or ``dgo`` from the sequencer is only presented once tn_dma
 has taken the chunk's dmac, so tn_dma never sees a move for a slot it does
 not know yet. The sequencer therefore sends a read chunk every two cycles
 when nothing stalls, which is far above what the data path needs.
+
+SGL pieces
+^^^^^^^^^^
+
+A record with ``more`` set is a piece of its chunk, and the chunk goes on
+with the next record. The sequencer takes the chunk's slot with the first
+piece and keeps it, with the bytes of the pieces sent so far, in
+``piece_slot_q`` and ``piece_bytes_q``. Every piece goes out on dmac with
+``buf_addr`` equal to the slot address plus ``piece_bytes_q``. The pieces
+of one chunk leave back to back, because the sequencer takes no other
+record until the chunk's last piece (``more`` clear) has been sent. The
+slot record, and for a read the descriptor, are loaded with that last
+piece. The descriptor waits in its register until tn_dma has taken the
+last piece, so it never reaches the back end while the chunk is still
+being entered.
+
+For example, a 4 KiB read whose chunk is made of data blocks of 1 KiB,
+2 KiB and 1 KiB arrives as two records, the first with two segments and
+``more`` set. The first piece goes to buffer offset 0 of the slot, the
+second to offset 0xC00, and the read descriptor follows the second piece.
+
+A PRP chunk, and every chunk of a firmware transfer, is one record with
+``more`` clear, so it costs what it did before pieces existed. The failure
+and Abort checks of the sequencer are made only at a chunk start, so a
+chunk is never cut between pieces by them. A failure that arrives while a
+chunk is part way in is seen at the next chunk start.
+
+Closing pieces
+^^^^^^^^^^^^^^
+
+Two events end a chunk before its last piece, and the sequencer then sends
+a closing piece (``more`` clear, both segment lengths zero, the error
+status) to the chunk's slot. The first is a record with an error status,
+which ends the request. The second is a dispatch stop. We abandon the open
+chunk at once instead of finishing it, because its remaining records may
+need a segment read that tn_prp will not start after the stop. The closing
+piece then carries 0/06h Internal Error, and the sequencer goes on to skip
+and drain the request's records as for a failure.
+
+The closed chunk counts as dispatched, so the trimming STOP carries the
+chunk count plus one, and the chunk is done like any other:
+
+========  ================================================================
+Chunk     End of a closed chunk
+========  ================================================================
+Write,    tn_dma sends devt with the closing status once the reads of the
+DSM       earlier pieces are back, and it is handled as a failed filled
+          slot. The slot is freed and DONE carries that status.
+Read      No descriptor is sent. The sequencer sends a drop on dgo after
+          the closing piece, and the slot record holds the closing status
+          for the DONE at the drop report.
+========  ================================================================
 
 Direct path
 ^^^^^^^^^^^
@@ -173,10 +230,34 @@ slot holds. The marks and tags are flops, so a response is handled in the
 cycle it arrives. A data-mover event reads the slot record RAM and acts a
 cycle later.
 
+Every read slot that tn_dma has taken a piece for ends with one ``dgo``. A
+good response while dispatch is enabled sends a move as before. A response
+with an error status (a cancelled chunk included), or a good one after
+dispatch stopped, sends a drop (``dgo.drop``) and in the same cycle a FAIL
+with its status, or with 0/06h Internal Error for the good one. The slot
+stays taken until tn_dma answers the drop with its devt (``drop`` set).
+That devt frees the slot and sends DONE with the status in the slot
+record, which is success unless the chunk was closed.
+
+We count the chunk's DONE at the drop report, not at the response. The
+command's completion then waits for every drop of its slots, so nothing of
+the command is left in tn_dma when the CQE is requested, and a slot is
+never handed to a new command while tn_dma still holds its pieces. The
+FAIL sent at the response keeps the failing status in the progress entry
+first, so the success status of the later DONE cannot hide it. A drop costs
+the command one trip through tn_dma, a few cycles, and only on the error
+path. ``idle_o`` stays low while a drop waits in the response stage or in
+the sequencer, and the counter of events owed by tn_dma counts every
+``dgo``, so it also stays low until each drop is reported.
+
+A read chunk whose descriptor was dropped at the port by a dispatch stop
+never gets a response, and so no ``dgo``. Its pieces stay in tn_dma until
+the controller clear, as its slot stays taken in our free list.
+
 The progress RAM holds, per tag, the chunk total, the chunks done, the
 first failing status and the fetch sequence number. It has one
 read-modify-write pipeline of two stages with a bypass of the last write,
-so back-to-back operations on one tag see each other. There are three
+so back-to-back operations on one tag see each other. There are four
 operations:
 
 =========  ===================================================================
@@ -188,6 +269,8 @@ DONE       A chunk has finished. done + 1, and its status is kept if it is
            the first failure.
 STOP       The command stopped early. Total = chunks dispatched, and the
            given status is kept if there was no failure yet.
+FAIL       A read chunk's slot is being dropped. The status is kept if it
+           is the first failure, and done is unchanged.
 =========  ===================================================================
 
 When done reaches the total, the completion request (tag, status, DW0 = 0)
@@ -211,11 +294,12 @@ Check                                                   Status (SCT/SC)
 ======================================================  ========================
 Opcode not 00h, 01h, 02h, 08h or 09h                    0/01h Invalid Command
                                                         Opcode
-FUSE or PSDT not 00b                                    0/02h Invalid Field
+FUSE not 00b, or PSDT 11b                               0/02h Invalid Field
 NSID not 1 to 32 or inactive (Flush may use FFFFFFFFh)  0/0Bh Invalid Namespace
                                                         or Format
 Read or Write above 2 MiB                               0/02h Invalid Field
-PRP1 not dword aligned (Read, Write, DSM)               0/13h PRP Offset Invalid
+PRP1 not dword aligned (Read, Write, DSM with PSDT      0/13h PRP Offset Invalid
+00b)
 SLBA + NLB + 1 above the size (Read, Write, Write       0/80h LBA Out of Range
 Zeroes), with a 65-bit sum
 ======================================================  ========================
@@ -243,12 +327,19 @@ CQ only: interrupt vector 129 or above                        1/08h Invalid
 CAP.MQES is FFFFh, so no QSIZE is above it. Whether the queue exists (and
 whether an SQ's CQ exists) is decided by tn_qtab, whose status we return.
 
+PSDT 01b and 10b make a Read, Write or DSM an SGL command, and Flush and
+Write Zeroes ignore them. Firmware transfers use PRPs only, so every other
+admin command with PSDT not 00b completes from decode with 0/02h Invalid
+Field in Command (DNR set) and never enters the mailbox. The SGL
+descriptors themselves are checked by tn_prp, and their errors reach us as
+record statuses.
+
 A PRP record with a bad status fails its command and, for us, is the last
 record of its request. A data-mover event or a back-end response with an
 error fails the chunk's command with that status. In both cases the
 sequencer sends no further chunk of the command. If PRP records of it are
 still to come, it sends ``prp_skip`` and drops records up to the one marked
-``last``, which tn_prp sends once its list reads are back. Then a STOP trims
+``last``, which tn_prp sends once its list or segment reads are back. Then a STOP trims
 the total, and the command completes once its dispatched chunks are done.
 A failure that arrives after the last chunk was sent only sets the status.
 
@@ -295,13 +386,16 @@ host read after the stop. Responses are still taken. The descriptor port mux sho
 descriptor that it was already showing (``desc_locked_q``). Descriptors
 still held in the sequencer, the direct path or the response stage are taken
 from them and dropped, because the back end must see nothing after the stop
-and the clear drops their commands anyway. A good read response then frees
+and the clear drops their commands anyway. A good read response then drops
 its slot instead of starting the host move, and a filled write slot is freed
-instead of sent, both with 0/06h Internal Error. Commands still waiting to
+instead of sent, both with 0/06h Internal Error. Drops are still sent after
+the stop, because tn_dma answers them whatever ``move_en_i`` is. A chunk that is part way in
+gets its closing piece, as described above. Commands still waiting to
 dispatch stay queued until the controller clear. ``idle_o`` is high when no
 descriptor is at the back end, no move is with tn_dma, nothing is waiting in
 an output register (the direct path's included) or the response and progress
-stages, and the sequencer is not part way through dropping PRP records. It
+stages, the sequencer has no chunk part way in, and it is not part way
+through closing a chunk or dropping PRP records. It
 does not wait for the queued commands, which the next clear drops.
 
 Transfer done events
@@ -381,8 +475,9 @@ Command context        1,024 x 512, 1R1W      SQE by tag
 Dispatch queue         1,024 x 44, 1R1W       Good I/O commands in order
 Direct queue           8 x 140, flops         Flush and Write Zeroes
 Progress               1,024 x 51, 1R1W       Chunk counts, status, sequence
-Slot records           128 x 110, 1R1W        Chunk fields for write and DSM
-                                              descriptors and for events
+Slot records           128 x 125, 1R1W        Chunk fields for write and DSM
+                                              descriptors and for events, and
+                                              the status of a closed chunk
 Slot free list         128 x 7, flops         Returned slots
 =====================  =====================  ================================
 

@@ -141,7 +141,7 @@ module tn_cmd
   logic disp_desc_valid, disp_desc_ready;
   be_desc_t disp_desc;
   logic disp_dgo_valid, disp_dgo_ready;
-  slot_t disp_dgo;
+  dma_go_t disp_dgo;
   logic disp_op_valid;
   prog_op_t disp_op;
   logic disp_hit_valid;
@@ -170,15 +170,15 @@ module tn_cmd
   logic resp_desc_valid, resp_desc_ready;
   be_desc_t resp_desc;
   logic resp_dgo_valid, resp_dgo_ready;
-  slot_t resp_dgo;
-  logic  free_valid;
+  dma_go_t resp_dgo;
+  logic free_valid;
   slot_t free_slot;
 
   // The back-end response port takes nothing while we are in reset, so its
   // ready waits for a flag that sets on the first clock after reset. The flag
   // clocks itself in, because busy_o is high while it is low.
-  logic  run_q;
-  logic  resp_rsp_ready;
+  logic run_q;
+  logic resp_rsp_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -585,8 +585,7 @@ module tn_cmd
 
   assign dgo_pick_disp = dgo_locked_q ? dgo_lock_disp_q : !resp_dgo_valid;
   assign dgo_valid_o = dgo_pick_disp ? disp_dgo_valid : resp_dgo_valid;
-  assign dgo_o.slot = dgo_pick_disp ? disp_dgo : resp_dgo;
-  assign dgo_o.drop = 1'b0;
+  assign dgo_o = dgo_pick_disp ? disp_dgo : resp_dgo;
   assign disp_dgo_ready = dgo_pick_disp && dgo_ready_i;
   assign resp_dgo_ready = !dgo_pick_disp && dgo_ready_i;
 
@@ -653,7 +652,9 @@ module tn_cmd
   logic [SLOT_W:0] dma_out_q;
   logic dma_fill, dma_send;
 
-  assign dma_fill = dmac_valid_o && dmac_ready_i && dmac_o.h2c;
+  // tn_dma owes one event per h2c chunk, after its last piece, and one per
+  // dgo, move or drop
+  assign dma_fill = dmac_valid_o && dmac_ready_i && dmac_o.h2c && !dmac_o.more;
   assign dma_send = dgo_valid_o && dgo_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

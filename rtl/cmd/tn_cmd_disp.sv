@@ -1,11 +1,12 @@
 // Chunk dispatch
 //
 // Works through the jobs in order and splits each into 4 KiB chunks. A data
-// chunk needs its PRP record and a free slot, then goes to tn_dma, and a
-// read chunk also goes to the back end once tn_dma has its descriptor. A
-// command that fails or is aborted stops before its next chunk, abandons the
-// rest of its PRP request and trims its chunk total in the progress RAM. An
-// abort that finds chunks already sent also asks the back end to cancel-one.
+// chunk takes a free slot, and each of its PRP records goes to tn_dma as one
+// piece, back to back. A read chunk goes to the back end once tn_dma has its
+// last piece. A command that fails or is aborted stops before its next chunk,
+// abandons the rest of its PRP request and trims its chunk total, and a chunk
+// cut short by an error record or a dispatch stop is ended with a closing
+// piece. An abort that finds chunks already sent also asks for a cancel-one.
 module tn_cmd_disp
   import tn_pkg::*;
   import tn_cmd_pkg::*;
@@ -42,7 +43,7 @@ module tn_cmd_disp
     output be_desc_t                             desc_o,
     output logic                                 dgo_valid_o,
     input  logic                                 dgo_ready_i,
-    output slot_t                                dgo_o,
+    output dma_go_t                              dgo_o,
     // Progress
     output logic                                 op_valid_o,
     input  logic                                 op_ready_i,
@@ -73,11 +74,14 @@ module tn_cmd_disp
     C_RUN   = 3'd2,
     C_SKIP  = 3'd3,
     C_DRAIN = 3'd4,
-    C_STOP  = 3'd5
+    C_STOP  = 3'd5,
+    C_CLOSE = 3'd6
   } cstate_e;
 
   cstate_e state_q, state_d;
+  cstate_e close_next_q, close_next_d;
   chunk_t chunk_q;
+  logic   closed_q;
   logic   failed_q;
   status_t stop_status_q, stop_status_d;
   logic [ABORT_SLOTS-1:0] match_q, match_now;
@@ -90,6 +94,10 @@ module tn_cmd_disp
   logic record_ok;
   logic out_free;
   logic issue;
+  logic chunk_start;
+  logic chunk_end;
+  logic chunk_stops;
+  logic close;
   logic pop;
   logic hit_pulse;
   logic abort_now;
@@ -99,9 +107,16 @@ module tn_cmd_disp
   logic dmac_valid_q, desc_valid_q, dgo_valid_q;
   dma_chunk_t dmac_q;
   be_desc_t desc_q;
-  slot_t dgo_q;
+  dma_go_t dgo_q;
   logic load_dmac, load_desc, load_dgo;
   be_desc_t desc_d;
+
+  // Chunk part way in: its slot and the bytes of the pieces sent so far
+  logic piece_open_q;
+  slot_t piece_slot_q;
+  logic [PAGE_SHIFT-1:0] piece_bytes_q;
+  slot_t chunk_slot;
+  logic [SEGLEN_W:0] record_bytes;
 
   logic [15:0] chunk_offset;
   logic [16:0] lba_low;
@@ -117,6 +132,10 @@ module tn_cmd_disp
   assign no_data_job = (job_i.kind == K_FLUSH) || (job_i.kind == K_WZ);
   assign last = (chunk_q == job_i.last_chunk);
   assign record_ok = status_is_ok(prpc_i.status);
+  assign chunk_start = !piece_open_q;
+  assign chunk_end = !prpc_i.more;
+  assign chunk_slot = chunk_start ? slot_i : piece_slot_q;
+  assign record_bytes = (SEGLEN_W + 1)'(prpc_i.seg0.len) + (SEGLEN_W + 1)'(prpc_i.seg1.len);
 
   // ------------------------------------------------------------------
   // Abort match, registered from the job at the head
@@ -182,11 +201,18 @@ module tn_cmd_disp
       && (!desc_valid_q || (desc_valid_o && desc_ready_i))
       && (!dgo_valid_q || (dgo_valid_o && dgo_ready_i));
 
-  assign issue = (state_q == C_RUN) && data_job && !(io_job && (failed_q || hit_any))
-      && prpc_valid_i && record_ok && dispatch_en_i && slot_avail_i && out_free;
+  // Failures and Abort are looked at only between chunks, so a chunk is
+  // never cut between pieces by them
+  assign chunk_stops = chunk_start && io_job && (failed_q || hit_any);
+
+  assign issue = (state_q == C_RUN) && data_job && !chunk_stops && prpc_valid_i && record_ok
+      && dispatch_en_i && (slot_avail_i || !chunk_start) && out_free;
+
+  assign close = (state_q == C_CLOSE) && out_free;
 
   always_comb begin
     state_d = state_q;
+    close_next_d = close_next_q;
     stop_status_d = stop_status_q;
     pop = 1'b0;
     hit_pulse = 1'b0;
@@ -228,7 +254,18 @@ module tn_cmd_disp
       end
 
       C_RUN: begin
-        if (io_job && abort_now && (chunk_q != '0)) begin
+        if (piece_open_q && prpc_valid_i && !record_ok) begin
+          prpc_ready_o = 1'b1;
+          stop_status_d = prpc_i.status;
+          close_next_d = C_STOP;
+          state_d = C_CLOSE;
+        end else if (piece_open_q && !dispatch_en_i) begin
+          // tn_prp starts no host read after the stop, so the rest of the
+          // chunk may never come. We close it now and drop its records.
+          stop_status_d = ST_INTERNAL;
+          close_next_d = C_SKIP;
+          state_d = C_CLOSE;
+        end else if (io_job && abort_now && chunk_start && (chunk_q != '0)) begin
           // Chunks may be at the back end. The status goes in first, so the
           // answers of cancelled chunks cannot replace it, and the total
           // stays above what was dispatched until the cancel has been taken.
@@ -242,7 +279,7 @@ module tn_cmd_disp
             stop_status_d = ST_ABORT;
             state_d = C_SKIP;
           end
-        end else if (io_job && (failed_q || hit_any)) begin
+        end else if (chunk_stops) begin
           hit_pulse = abort_now;
           stop_status_d = abort_now ? ST_ABORT : STATUS_OK;
           state_d = no_data_job ? C_STOP : C_SKIP;
@@ -268,11 +305,17 @@ module tn_cmd_disp
           end
         end else if (issue) begin
           prpc_ready_o = 1'b1;
-          load_desc = (job_i.kind == K_READ);
-          if (last) begin
+          load_desc = (job_i.kind == K_READ) && chunk_end;
+          if (last && chunk_end) begin
             pop = 1'b1;
             state_d = C_IDLE;
           end
+        end
+      end
+
+      C_CLOSE: begin
+        if (close) begin
+          state_d = close_next_q;
         end
       end
 
@@ -292,7 +335,7 @@ module tn_cmd_disp
       C_STOP: begin
         op_valid_o = !cancel_q;
         op_o.op = OP_STOP;
-        op_o.total = TOTAL_W'(chunk_q);
+        op_o.total = TOTAL_W'(chunk_q) + TOTAL_W'(closed_q);
         op_o.status = stop_status_q;
         if (op_ready_i && !cancel_q) begin
           pop = 1'b1;
@@ -331,23 +374,48 @@ module tn_cmd_disp
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q       <= C_IDLE;
+      close_next_q  <= C_STOP;
       chunk_q       <= '0;
+      closed_q      <= 1'b0;
       failed_q      <= 1'b0;
       stop_status_q <= STATUS_OK;
+      piece_open_q  <= 1'b0;
+      piece_slot_q  <= '0;
+      piece_bytes_q <= '0;
     end else if (clr_i) begin
       state_q       <= C_IDLE;
+      close_next_q  <= C_STOP;
       chunk_q       <= '0;
+      closed_q      <= 1'b0;
       failed_q      <= 1'b0;
       stop_status_q <= STATUS_OK;
+      piece_open_q  <= 1'b0;
+      piece_slot_q  <= '0;
+      piece_bytes_q <= '0;
     end else begin
       state_q       <= state_d;
+      close_next_q  <= close_next_d;
       stop_status_q <= stop_status_d;
+
+      if (issue) begin
+        piece_open_q  <= !chunk_end;
+        piece_slot_q  <= chunk_slot;
+        piece_bytes_q <= chunk_end ? '0 : piece_bytes_q + PAGE_SHIFT'(record_bytes);
+      end else if (close) begin
+        piece_open_q  <= 1'b0;
+        piece_bytes_q <= '0;
+      end
+
       if (state_q == C_IDLE) begin
         chunk_q  <= '0;
+        closed_q <= 1'b0;
         failed_q <= 1'b0;
       end else begin
-        if (issue) begin
+        if (issue && chunk_end) begin
           chunk_q <= chunk_q + 1'b1;
+        end
+        if (close) begin
+          closed_q <= 1'b1;
         end
         if (fail_valid_i && (fail_tag_i == job_i.tag) && io_job) begin
           failed_q <= 1'b1;
@@ -359,15 +427,16 @@ module tn_cmd_disp
   // ------------------------------------------------------------------
   // Output registers
   // ------------------------------------------------------------------
-  assign load_dmac = issue;
-  assign load_dgo = issue && (slot_kind == SK_FW_C2H);
-  assign slot_take_o = issue;
+  // A closed read chunk never reaches the back end, so its slot is dropped
+  assign load_dmac = issue || close;
+  assign load_dgo = (issue && chunk_end && (slot_kind == SK_FW_C2H)) || (close && !chunk_h2c);
+  assign slot_take_o = issue && chunk_start;
 
   always_comb begin
     desc_d = '{
         tag: job_i.tag,
         chunk: chunk_q,
-        slot: slot_i,
+        slot: chunk_slot,
         op: BE_READ,
         all_ns: 1'b0,
         ns: job_i.ns,
@@ -411,22 +480,22 @@ module tn_cmd_disp
 
   always_ff @(posedge clk_i) begin
     if (load_dmac) begin
-      dmac_q.slot <= slot_i;
+      dmac_q.slot <= chunk_slot;
       dmac_q.tag <= job_i.tag;
       dmac_q.chunk <= chunk_q;
       dmac_q.h2c <= chunk_h2c;
-      dmac_q.seg0 <= prpc_i.seg0;
-      dmac_q.seg1 <= prpc_i.seg1;
-      dmac_q.more <= 1'b0;
-      dmac_q.status <= STATUS_OK;
+      dmac_q.seg0 <= close ? '0 : prpc_i.seg0;
+      dmac_q.seg1 <= close ? '0 : prpc_i.seg1;
+      dmac_q.more <= issue && !chunk_end;
+      dmac_q.status <= close ? stop_status_q : STATUS_OK;
       dmac_q.buf_addr <= (job_i.kind == K_FW) ? job_i.buf_addr
-          : {slot_page_i + (BADDR_W - PAGE_SHIFT)'(slot_i), 12'd0};
+          : {slot_page_i + (BADDR_W - PAGE_SHIFT)'(chunk_slot), piece_bytes_q};
     end
     if (load_desc) begin
       desc_q <= desc_d;
     end
     if (load_dgo) begin
-      dgo_q <= slot_i;
+      dgo_q <= '{slot: chunk_slot, drop: close};
     end
   end
 
@@ -437,9 +506,10 @@ module tn_cmd_disp
   assign dgo_valid_o = dgo_valid_q && !dmac_valid_q;
   assign dgo_o = dgo_q;
 
-  // Slot record for the response path
-  assign swr_valid_o = issue;
-  assign swr_slot_o = slot_i;
+  // Slot record for the response path, written with the chunk's last piece.
+  // A closed chunk keeps its error status there for the DONE at its drop.
+  assign swr_valid_o = (issue && chunk_end) || close;
+  assign swr_slot_o = chunk_slot;
   assign swr_rec_o = '{
           tag: job_i.tag,
           chunk: chunk_q,
@@ -448,7 +518,8 @@ module tn_cmd_disp
           lba: chunk_lba,
           nlb: chunk_nlb,
           fua: job_i.fua,
-          xfer_seq: job_i.xfer_seq
+          xfer_seq: job_i.xfer_seq,
+          status: close ? stop_status_q : STATUS_OK
       };
 
   // ------------------------------------------------------------------
@@ -457,8 +528,9 @@ module tn_cmd_disp
   logic waits_for_input;
 
   // Waiting only on a PRP record or a slot is not work of our own
-  assign waits_for_input = (state_q == C_RUN) && data_job && !(io_job && (failed_q || hit_any))
-      && (!prpc_valid_i || (record_ok && !slot_avail_i));
+  assign waits_for_input = (state_q == C_RUN) && data_job && !chunk_stops
+      && (piece_open_q ? (dispatch_en_i && !prpc_valid_i)
+      : (!prpc_valid_i || (record_ok && !slot_avail_i)));
 
   assign busy_o = dmac_valid_q || desc_valid_q || dgo_valid_q || cancel_q
       || ((state_q == C_IDLE) && job_valid_i)
@@ -466,8 +538,9 @@ module tn_cmd_disp
       || ((state_q == C_DRAIN) && prpc_valid_i)
       || ((state_q != C_IDLE) && (abort_open_i != '0));
 
-  assign idle_o = !dmac_valid_q && !desc_valid_q && !dgo_valid_q
-      && (state_q != C_SKIP) && (state_q != C_DRAIN) && (state_q != C_STOP);
+  assign idle_o = !dmac_valid_q && !desc_valid_q && !dgo_valid_q && !piece_open_q
+      && (state_q != C_SKIP) && (state_q != C_DRAIN) && (state_q != C_STOP)
+      && (state_q != C_CLOSE);
 
   // Checks
   `TN_ASSERT_HANDSHAKE(DispDmacStable, dmac_valid_o, dmac_ready_i, dmac_o, clk_i, rst_ni && !clr_i)
@@ -478,7 +551,11 @@ module tn_cmd_disp
   `TN_ASSERT_IMPL(DispJobPresent, state_q != C_IDLE, job_valid_i, clk_i, rst_ni)
   `TN_ASSERT_IMPL(DispRecordTag, prpc_valid_i && prpc_ready_o, prpc_i.tag == job_i.tag, clk_i,
                   rst_ni)
-  `TN_ASSERT_IMPL(DispRecordLast, issue, prpc_i.last == last, clk_i, rst_ni)
+  `TN_ASSERT_IMPL(DispRecordLast, issue, prpc_i.last == (last && chunk_end), clk_i, rst_ni)
+  `TN_ASSERT_IMPL(DispFirmwareOnePiece, issue && !io_job, chunk_end && chunk_start, clk_i, rst_ni)
+  `TN_ASSERT_IMPL(DispPieceInSlot, issue && io_job,
+                  32'(piece_bytes_q) + 32'(record_bytes) <= (1 << PAGE_SHIFT), clk_i, rst_ni)
+  `TN_ASSERT_IMPL(DispCloseOpen, state_q == C_CLOSE, piece_open_q && io_job, clk_i, rst_ni)
   `TN_ASSERT_IMPL(DispRecordExpected, prpc_valid_i && prpc_ready_o, data_job, clk_i, rst_ni)
   `TN_ASSERT_IMPL(DispOneOutput, load_dmac || load_desc || load_dgo, out_free, clk_i, rst_ni)
   `TN_ASSERT_HANDSHAKE(DispCancelStable, cancel_valid_o, cancel_ready_i, cancel_o, clk_i,

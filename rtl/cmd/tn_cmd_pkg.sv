@@ -19,6 +19,8 @@ package tn_cmd_pkg;
       sc: SC_ABORT_REQUESTED
   };
 
+  localparam status_t ST_INTERNAL = mk_status(SCT_GENERIC, SC_INTERNAL_ERROR, 1'b0);
+
   typedef enum logic [2:0] {
     K_READ  = 3'd0,
     K_WRITE = 3'd1,
@@ -101,7 +103,8 @@ package tn_cmd_pkg;
   typedef enum logic [1:0] {
     OP_SET  = 2'd0,
     OP_STOP = 2'd1,
-    OP_DONE = 2'd2
+    OP_DONE = 2'd2,
+    OP_FAIL = 2'd3
   } op_e;
 
   typedef struct packed {
@@ -136,6 +139,7 @@ package tn_cmd_pkg;
     logic [15:0] nlb;
     logic        fua;
     xfer_seq_t   xfer_seq;
+    status_t     status;
   } slot_rec_t;
 
   // Completion request with what tn_ctl needs for its Abort count

@@ -2,8 +2,9 @@
 //
 // One read-modify-write a cycle on the progress RAM: SET opens a command
 // with its chunk total, DONE counts a finished chunk, STOP cuts the total
-// down to what was dispatched. When the done count reaches the total the
-// command's completion request is queued with its first failing status.
+// down to what was dispatched, and FAIL keeps a failure of a chunk that is
+// not done yet. When the done count reaches the total the command's
+// completion request is queued with its first failing status.
 module tn_cmd_prog
   import tn_pkg::*;
   import tn_cmd_pkg::*;
@@ -116,6 +117,11 @@ module tn_cmd_prog
           next.status = stage_op_q.status;
         end
       end
+      OP_FAIL: begin
+        if (status_is_ok(current.status)) begin
+          next.status = stage_op_q.status;
+        end
+      end
       default: ;
     endcase
   end
@@ -143,7 +149,10 @@ module tn_cmd_prog
     end
   end
 
-  assign fail_valid_o = advance && (stage_op_q.op == OP_DONE) && !status_is_ok(stage_op_q.status);
+  assign fail_valid_o = advance && ((stage_op_q.op == OP_DONE) || (stage_op_q.op == OP_FAIL))
+      && !status_is_ok(
+      stage_op_q.status
+  );
   assign fail_tag_o = stage_op_q.tag;
 
   // Completion queue
@@ -173,6 +182,8 @@ module tn_cmd_prog
 
   // Checks
   `TN_ASSERT_IMPL(ProgDoneBelowTotal, stage_valid_q && (stage_op_q.op == OP_DONE),
+                  current.done < current.total, clk_i, rst_ni)
+  `TN_ASSERT_IMPL(ProgFailOpenChunk, stage_valid_q && (stage_op_q.op == OP_FAIL),
                   current.done < current.total, clk_i, rst_ni)
   `TN_ASSERT_IMPL(ProgStopNotBelowDone, stage_valid_q && (stage_op_q.op == OP_STOP),
                   stage_op_q.total >= current.done, clk_i, rst_ni)

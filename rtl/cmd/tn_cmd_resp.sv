@@ -2,9 +2,10 @@
 //
 // A back-end response is matched to its slot by the echoed slot number and
 // handled in the cycle it arrives: a good read starts the slot-to-host move,
-// anything else frees the slot and counts the chunk done. A data-mover event
-// reads the slot record and either sends the write descriptor of a filled
-// slot, finishes a chunk, or reports a firmware transfer done.
+// a failed read or one after dispatch stopped has its slot dropped in tn_dma,
+// and anything else frees the slot and counts the chunk done. A data-mover
+// event reads the slot record and either sends the write descriptor of a
+// filled slot, finishes a chunk, or reports a firmware transfer done.
 module tn_cmd_resp
   import tn_pkg::*;
   import tn_cmd_pkg::*;
@@ -34,7 +35,7 @@ module tn_cmd_resp
     input  dma_evt_t   devt_i,
     output logic       dgo_valid_o,
     input  logic       dgo_ready_i,
-    output slot_t      dgo_o,
+    output dma_go_t    dgo_o,
     // Slot free list
     output logic       free_valid_o,
     output slot_t      free_slot_o,
@@ -50,14 +51,6 @@ module tn_cmd_resp
 );
 
   `include "tn_assert.svh"
-
-  localparam status_t STATUS_INTERNAL = '{
-      dnr: 1'b0,
-      more: 1'b0,
-      crd: 2'd0,
-      sct: SCT_GENERIC,
-      sc: SC_INTERNAL_ERROR
-  };
 
   // Response input register
   logic                       rsp_valid;
@@ -78,7 +71,9 @@ module tn_cmd_resp
   logic                       rsp_in_range;
   logic                       rsp_slot_chunk;
   logic                       rsp_read_ok;
+  logic                       rsp_read_drop;
   logic                       rsp_wants_dgo;
+  logic                       dgo_free;
   logic                       rsp_fire;
   logic                       rsp_free;
   logic                       rsp_op;
@@ -89,6 +84,7 @@ module tn_cmd_resp
   slot_t                      event_slot_q;
   status_t                    event_status_q;
   logic                       event_h2c_q;
+  logic                       event_drop_q;
   slot_rec_t                  rec;
   logic                       event_ok;
   logic                       event_desc;
@@ -97,7 +93,7 @@ module tn_cmd_resp
   logic                       event_slot_clear;
 
   logic                       dgo_valid_q;
-  slot_t                      dgo_q;
+  dma_go_t                    dgo_q;
   logic                       desc_valid_q;
   be_desc_t                   desc_q;
 
@@ -129,13 +125,18 @@ module tn_cmd_resp
   assign rsp_slot_chunk = rsp_in_range && at_be_q[rsp_idx] && (slot_tag_q[rsp_idx] == rsp.tag);
   assign rsp_read_ok = rsp_slot_chunk && is_read_q[rsp_idx] && status_is_ok(rsp.status);
 
-  // With dispatch stopped we skip the host move and fail the read chunk
-  assign rsp_wants_dgo = rsp_read_ok && dispatch_en_i;
-  assign rsp_status = (rsp_read_ok && !dispatch_en_i) ? STATUS_INTERNAL : rsp.status;
+  // A read slot that gets no move is dropped in tn_dma, and its chunk is done
+  // only when tn_dma reports the drop. The response sends FAIL with the
+  // status now, so the command cannot finish before the drop is back. With
+  // dispatch stopped we skip the host move and fail the read chunk.
+  assign rsp_read_drop = rsp_slot_chunk && is_read_q[rsp_idx] && !(rsp_read_ok && dispatch_en_i);
+  assign rsp_wants_dgo = rsp_slot_chunk && is_read_q[rsp_idx];
+  assign rsp_status = (rsp_read_ok && !dispatch_en_i) ? ST_INTERNAL : rsp.status;
+  assign dgo_free = !dgo_valid_q || dgo_ready_i;
 
-  assign rsp_ready = rsp_wants_dgo ? (!dgo_valid_q || dgo_ready_i) : op_ready_i;
+  assign rsp_ready = rsp_wants_dgo ? (dgo_free && (!rsp_read_drop || op_ready_i)) : op_ready_i;
   assign rsp_fire = rsp_valid && rsp_ready;
-  assign rsp_op = rsp_valid && !rsp_wants_dgo;
+  assign rsp_op = rsp_valid && (rsp_wants_dgo ? (rsp_read_drop && dgo_free) : 1'b1);
   assign rsp_free = rsp_fire && rsp_slot_chunk && !rsp_wants_dgo;
 
   // ------------------------------------------------------------------
@@ -192,6 +193,7 @@ module tn_cmd_resp
       event_slot_q   <= devt_i.slot;
       event_status_q <= devt_i.status;
       event_h2c_q    <= devt_i.h2c;
+      event_drop_q   <= devt_i.drop;
     end
   end
 
@@ -206,11 +208,16 @@ module tn_cmd_resp
     op_o = '{op: OP_DONE, tag: rsp.tag, status: rsp_status, total: '0, seq: '0};
     if (rsp_op) begin
       op_valid_o = 1'b1;
+      if (rsp_read_drop) begin
+        op_o.op = OP_FAIL;
+      end
     end else if (event_valid_q && !event_desc && !event_xfer && !rsp_free) begin
       op_valid_o = 1'b1;
       op_o.tag = rec.tag;
-      op_o.status = event_ok ? STATUS_INTERNAL : event_status_q;
-      if (rec.kind == SK_READ) begin
+      op_o.status = event_ok ? ST_INTERNAL : event_status_q;
+      if (event_drop_q) begin
+        op_o.status = rec.status;
+      end else if (rec.kind == SK_READ) begin
         op_o.status = event_status_q;
       end
     end
@@ -242,7 +249,7 @@ module tn_cmd_resp
 
   always_ff @(posedge clk_i) begin
     if (rsp_fire && rsp_wants_dgo) begin
-      dgo_q <= rsp.slot;
+      dgo_q <= '{slot: rsp.slot, drop: rsp_read_drop};
     end
     if (event_go && event_desc) begin
       desc_q.tag    <= rec.tag;
@@ -272,7 +279,8 @@ module tn_cmd_resp
       at_be_q <= '0;
     end else begin
       if (swr_valid_i) begin
-        at_be_q[swr_slot_i[SLOT_IDX_W-1:0]] <= (swr_rec_i.kind == SK_READ);
+        at_be_q[swr_slot_i[SLOT_IDX_W-1:0]] <= (swr_rec_i.kind == SK_READ) &&
+            status_is_ok(swr_rec_i.status);
       end
       if (event_go && event_desc) begin
         at_be_q[event_slot_q[SLOT_IDX_W-1:0]] <= 1'b1;
@@ -296,10 +304,11 @@ module tn_cmd_resp
   `TN_ASSERT_HANDSHAKE(RespDgoStable, dgo_valid_o, dgo_ready_i, dgo_o, clk_i, rst_ni && !clr_i)
   `TN_ASSERT_HANDSHAKE(RespDescStable, desc_valid_o, desc_ready_i, desc_o, clk_i, rst_ni && !clr_i)
   `TN_ASSERT_IMPL(RespEventSlotInRange, devt_valid_i, 32'(devt_i.slot) < NUM_SLOTS, clk_i, rst_ni)
-  `TN_ASSERT_IMPL(RespEventDirection, event_valid_q,
+  `TN_ASSERT_IMPL(RespEventDirection, event_valid_q && !event_drop_q,
                   event_h2c_q == (rec.kind inside {SK_WRITE, SK_DSM, SK_FW_H2C}), clk_i, rst_ni)
   `TN_ASSERT_IMPL(RespDescSlotFree, event_go && event_desc, !at_be_q[event_slot_q[SLOT_IDX_W-1:0]],
                   clk_i, rst_ni)
   `TN_ASSERT_IMPL(RespSwrSlotFree, swr_valid_i, !at_be_q[swr_slot_i[SLOT_IDX_W-1:0]], clk_i, rst_ni)
+  `TN_ASSERT_IMPL(RespDropOfRead, event_valid_q && event_drop_q, rec.kind == SK_READ, clk_i, rst_ni)
 
 endmodule

@@ -5,6 +5,7 @@
 // closes it on a hit or once all of those have asked for completion. tn_cmd
 // answers a slot with at most one hit, for one of those commands, and sends a
 // cancel-one only for a command that was hit between its first and last chunk.
+// A chunk counts as handed to tn_dma with its last piece (more clear).
 // CTL_OWN and CMD_OWN say whose rules are asserted. The others are assumed.
 module tn_abort_chk
   import tn_pkg::*;
@@ -64,7 +65,7 @@ module tn_abort_chk
   seq_t next_seq_q;
   logic cleared_q, dmac_held_q;
 
-  logic sqe_fire, io_fetch, cpl_fire, prp_fire, dmac_fire, cancel_fire;
+  logic sqe_fire, io_fetch, cpl_fire, prp_fire, dmac_fire, chunk_fire, cancel_fire;
   logic [TIDX_W-1:0] sqe_idx, cpl_idx, prp_idx, dmac_idx, desc_idx, cancel_idx;
 
   assign sqe_fire = sqe_valid_i && sqe_ready_i;
@@ -72,6 +73,7 @@ module tn_abort_chk
   assign cpl_fire = cpl_valid_i && cpl_ready_i;
   assign prp_fire = prp_valid_i && prp_ready_i;
   assign dmac_fire = dmac_valid_i && dmac_ready_i;
+  assign chunk_fire = dmac_fire && !dmac_i.more;
   assign cancel_fire = cancel_valid_i && cancel_ready_i;
   assign sqe_idx = TIDX_W'(sqe_i.tag);
   assign cpl_idx = TIDX_W'(cpl_i.tag);
@@ -214,7 +216,7 @@ module tn_abort_chk
     if (prp_fire) begin
       total_q[prp_idx] <= count_t'((prp_i.length - 1'b1) >> PAGE_SHIFT) + 1'b1;
     end
-    if (dmac_fire) begin
+    if (chunk_fire) begin
       sent_q[dmac_idx] <= sent_q[dmac_idx] + 1'b1;
     end
     if (sqe_fire) begin
@@ -255,7 +257,7 @@ module tn_abort_chk
   assign cpl_ok = !cpl_fire || 32'(cpl_i.tag) >= NUM_TAGS || !out_q[cpl_idx]
       || ((!hit_now[cpl_idx] || !status_good) && (!owed_now[cpl_idx] || taken_q[cpl_idx]));
 
-  assign cancel_dmac = dmac_valid_i && dmac_idx == cancel_idx;
+  assign cancel_dmac = dmac_valid_i && !dmac_i.more && dmac_idx == cancel_idx;
   assign cancel_sent = sent_q[cancel_idx] + count_t'(cancel_dmac);
   assign cancel_ok = !cancel_valid_i || (32'(cancel_i) < NUM_TAGS && out_q[cancel_idx]
       && owed_now[cancel_idx] && !taken_q[cancel_idx] && cancel_sent < total_q[cancel_idx]);

@@ -2,7 +2,8 @@
 //
 // A buffer-to-host move runs from its dgo until tn_dma reports it on devt,
 // which tn_dma sends once the last host burst of the chunk has been issued.
-// A completion request must not name a tag with such a move still running.
+// A drop runs from its dgo until its devt in the same way. A completion
+// request must not name a tag with such a move or drop still running.
 module tn_data_cpl_chk
   import tn_pkg::*;
 (
@@ -35,9 +36,9 @@ module tn_data_cpl_chk
   logic dmac_fire, dgo_fire, devt_fire, cpl_fire;
 
   assign dmac_fire = dmac_valid_i && dmac_ready_i;
-  assign dgo_fire = dgo_valid_i && dgo_ready_i;
-  assign devt_fire = devt_valid_i && devt_ready_i && !devt_i.h2c;
-  assign cpl_fire = cpl_valid_i && cpl_ready_i;
+  assign dgo_fire  = dgo_valid_i && dgo_ready_i;
+  assign devt_fire = devt_valid_i && devt_ready_i && (!devt_i.h2c || devt_i.drop);
+  assign cpl_fire  = cpl_valid_i && cpl_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -30,6 +30,7 @@ module tn_cmd_fv
     input hseg_t   prpc_seg0_i,
     input hseg_t   prpc_seg1_i,
     input status_t prpc_status_i,
+    input logic    prpc_more_i,
     input logic    prp_skip_ready_i,
 
     input logic     dmac_ready_i,
@@ -271,12 +272,14 @@ module tn_cmd_fv
       .data_i (rb_req_i)
   );
 
-  // PRP walker: one record per 4 KiB of the head request, in order
+  // PRP walker: the records of each 4 KiB chunk of the head request, in
+  // order. An SGL chunk may take several records, with more set on all but
+  // its last.
   prp_req_t [PRP_OPEN-1:0] prp_q;
   logic [1:0] prp_cnt_q;
   logic [CHUNK_W:0] prp_sent_q;
   logic prp_skipped_q;
-  logic prp_fire, prpc_fire, skip_fire, prpc_last, prpc_bad, prpc_pop;
+  logic prp_fire, prpc_fire, skip_fire, prpc_last, prpc_bad, prpc_pop, prpc_more;
   logic [CHUNK_W:0] prp_chunks;
 
   assign prp_fire = prp_valid && prp_ready_i;
@@ -284,14 +287,17 @@ module tn_cmd_fv
   assign skip_fire = prp_skip_valid && prp_skip_ready_i;
   assign prp_chunks = (CHUNK_W + 1)'((prp_q[0].length - 1'b1) >> PAGE_SHIFT) + 1'b1;
   assign prpc_bad = !status_is_ok(prpc_status_i);
-  assign prpc_last = prp_skipped_q || prpc_bad || prp_sent_q + 1'b1 == prp_chunks;
+  assign prpc_more = prpc_more_i && prp_q[0].sgl && !prp_skipped_q && !prpc_bad;
+  assign prpc_last = prp_skipped_q || prpc_bad
+      || (!prpc_more && prp_sent_q + 1'b1 == prp_chunks);
   assign prpc_pop = prpc_fire && prpc_last;
   assign prpc = '{
           tag: prp_q[0].tag,
           seg0: prpc_seg0_i,
           seg1: prpc_seg1_i,
           status: prpc_status_i,
-          last: prpc_last
+          last: prpc_last,
+          more: prpc_more
       };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -309,7 +315,7 @@ module tn_cmd_fv
         prp_sent_q <= '0;
         prp_skipped_q <= 1'b0;
       end else begin
-        if (prpc_fire) begin
+        if (prpc_fire && !prpc_more) begin
           prp_sent_q <= prp_sent_q + 1'b1;
         end
         if (skip_fire) begin
@@ -328,8 +334,12 @@ module tn_cmd_fv
     end
   end
 
-  // Data mover: an event per filled slot, and per sent slot after its dgo
-  logic [NUM_SLOTS-1:0] fill_q, go_wait_q, sent_q;
+  // Data mover: an event per filled slot once its last piece is in, and per
+  // moved or dropped slot after its dgo. A chunk closed with an error status
+  // ends with an error event.
+  logic [NUM_SLOTS-1:0] fill_q, fill_bad_q, go_wait_q, sent_q, drop_q;
+  logic entering_q;
+  slot_t entering_slot_q;
   logic dmac_fire, dgo_fire, devt_fire;
   logic [SIDX_W-1:0] devt_idx;
 
@@ -337,33 +347,65 @@ module tn_cmd_fv
   assign dgo_fire = dgo_valid && dgo_ready_i;
   assign devt_fire = devt_valid_i && devt_ready;
   assign devt_idx = devt_slot_i[SIDX_W-1:0];
-  assign devt = '{slot: devt_slot_i, h2c: fill_q[devt_idx], status: devt_status_i, drop: 1'b0};
+  assign devt = '{
+          slot: devt_slot_i,
+          h2c: fill_q[devt_idx],
+          status: devt_status_i,
+          drop: drop_q[devt_idx]
+      };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fill_q <= '0;
+      fill_bad_q <= '0;
       go_wait_q <= '0;
       sent_q <= '0;
+      drop_q <= '0;
+      entering_q <= 1'b0;
+      entering_slot_q <= '0;
     end else if (clr_i) begin
       fill_q <= '0;
+      fill_bad_q <= '0;
       go_wait_q <= '0;
       sent_q <= '0;
+      drop_q <= '0;
+      entering_q <= 1'b0;
+      entering_slot_q <= '0;
     end else begin
       if (devt_fire) begin
         fill_q[devt_idx] <= 1'b0;
         sent_q[devt_idx] <= 1'b0;
+        drop_q[devt_idx] <= 1'b0;
       end
       if (dgo_fire) begin
         go_wait_q[SIDX_W'(dgo.slot)] <= 1'b0;
         sent_q[SIDX_W'(dgo.slot)] <= 1'b1;
+        drop_q[SIDX_W'(dgo.slot)] <= dgo.drop;
       end
       if (dmac_fire) begin
-        if (dmac.h2c) begin
-          fill_q[SIDX_W'(dmac.slot)] <= 1'b1;
-        end else begin
-          go_wait_q[SIDX_W'(dmac.slot)] <= 1'b1;
+        entering_q <= dmac.more;
+        entering_slot_q <= dmac.slot;
+        if (!dmac.more) begin
+          if (dmac.h2c) begin
+            fill_q[SIDX_W'(dmac.slot)] <= 1'b1;
+            fill_bad_q[SIDX_W'(dmac.slot)] <= !status_is_ok(dmac.status);
+          end else begin
+            go_wait_q[SIDX_W'(dmac.slot)] <= 1'b1;
+          end
         end
       end
+    end
+  end
+
+  // Piece rules of tn_cmd: the pieces of a chunk go back to back, and neither
+  // a dgo nor a read descriptor names a slot that is still being entered
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && !clr_i) begin
+      PiecesBackToBack : assert (!dmac_valid || !entering_q || dmac.slot == entering_slot_q);
+      GoAfterLastPiece : assert (!dgo_valid || (go_wait_q[SIDX_W'(dgo.slot)]
+          && !(entering_q && dgo.slot == entering_slot_q)));
+      ReadDescAfterLastPiece : assert (!be_desc_valid || be_desc.op != BE_READ
+          || !(entering_q && be_desc.slot == entering_slot_q));
     end
   end
 
@@ -533,6 +575,16 @@ module tn_cmd_fv
       CoverMiss : cover ((u_abort.fall & ~u_abort.answered_q & u_abort.target_q) != '0);
     end
   end
+`elsif TN_FV_PIECE_COVER
+  // SGL pieces: a piece with more taken, a chunk closed by an error record,
+  // and a read slot dropped
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && !clr_i) begin
+      CoverPiece : cover (dmac_fire && dmac.more);
+      CoverClosingPiece : cover (dmac_fire && !status_is_ok(dmac.status));
+      CoverDrop : cover (dgo_fire && dgo.drop);
+    end
+  end
 `else
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
@@ -567,10 +619,19 @@ module tn_cmd_fv
       assume (!prpc_valid_i || prp_cnt_q != '0);
       assume (!devt_valid_i || (32'(devt_slot_i) < NUM_SLOTS
           && (fill_q[devt_idx] || sent_q[devt_idx])));
+      assume (!devt_valid_i || !fill_q[devt_idx] || !fill_bad_q[devt_idx]
+          || !status_is_ok(devt_status_i));
       assume (!be_desc_ready_i || !(&be_open_q));
       assume (!be_rsp_valid_i || be_open_q[be_rsp_pick_i]);
       assume (!qop_rsp_valid_i || qop_open_q);
       assume (!qop_ready_i || !qop_open_q);
+
+`ifdef TN_FV_PIECE_COVER
+      // The piece covers need only I/O traffic, and a controller that stays
+      // enabled keeps the search small
+      assume (!clr_i && dispatch_en_i && !qop_rsp_valid_i);
+      assume (!sqe_valid_i || sqe_i.sqid != '0);
+`endif
 
       // One register access at a time, to the namespace table or the mailbox
       assume (!rb_valid_i || !rb_open_q);

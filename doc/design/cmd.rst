@@ -140,7 +140,8 @@ For example, a 4 KiB read whose chunk is made of data blocks of 1 KiB,
 second to offset 0xC00, and the read descriptor follows the second piece.
 
 A PRP chunk, and every chunk of a firmware transfer, is one record with
-``more`` clear, so it costs what it did before pieces existed. The failure
+``more`` clear. Its slot, record and descriptor are then all loaded with
+that one piece, and a read chunk still leaves every two cycles. The failure
 and Abort checks of the sequencer are made only at a chunk start, so a
 chunk is never cut between pieces by them. A failure that arrives while a
 chunk is part way in is seen at the next chunk start.
@@ -328,9 +329,9 @@ CAP.MQES is FFFFh, so no QSIZE is above it. Whether the queue exists (and
 whether an SQ's CQ exists) is decided by tn_qtab, whose status we return.
 
 PSDT 01b and 10b make a Read, Write or DSM an SGL command, and Flush and
-Write Zeroes ignore them. Firmware transfers use PRPs only, so every other
-admin command with PSDT not 00b completes from decode with 0/02h Invalid
-Field in Command (DNR set) and never enters the mailbox. The SGL
+Write Zeroes ignore them. Firmware transfers use PRPs only, so an admin
+command with PSDT not 00b completes from decode with 0/02h Invalid Field in
+Command (DNR set). One that would go to the mailbox never enters it. The SGL
 descriptors themselves are checked by tn_prp, and their errors reach us as
 record statuses.
 

@@ -125,9 +125,9 @@ module tn_cmd_resp
   assign rsp_slot_chunk = rsp_in_range && at_be_q[rsp_idx] && (slot_tag_q[rsp_idx] == rsp.tag);
   assign rsp_read_ok = rsp_slot_chunk && is_read_q[rsp_idx] && status_is_ok(rsp.status);
 
-  // A read slot that gets no move is dropped in tn_dma, and its chunk is done
-  // only when tn_dma reports the drop. The response sends FAIL with the
-  // status now, so the command cannot finish before the drop is back. With
+  // A read slot that gets no move is dropped in tn_dma. Its chunk is done
+  // only when tn_dma reports the drop, so the command cannot finish while
+  // tn_dma still holds the slot, and the status goes in now as a FAIL. With
   // dispatch stopped we skip the host move and fail the read chunk.
   assign rsp_read_drop = rsp_slot_chunk && is_read_q[rsp_idx] && !(rsp_read_ok && dispatch_en_i);
   assign rsp_wants_dgo = rsp_slot_chunk && is_read_q[rsp_idx];

@@ -5,9 +5,9 @@
 #include "Vtn_prp.h"
 #include "tb.h"
 
-static const Layout L_REQ{{"tag", 10}, {"prp1", 64}, {"prp2", 64}, {"offset", 22}, {"length", 22}, {"total", 22}};
+static const Layout L_REQ{{"tag", 10}, {"prp1", 64}, {"prp2", 64}, {"offset", 22}, {"length", 22}, {"total", 22}, {"sgl", 1}};
 static const Layout L_CHUNK{{"tag", 10},       {"seg0_addr", 64}, {"seg0_len", 13}, {"seg1_addr", 64},
-                            {"seg1_len", 13},  {"status", 15},    {"last", 1}};
+                            {"seg1_len", 13},  {"status", 15},    {"last", 1},       {"more", 1}};
 static const Layout L_HRD{{"addr", 64}, {"len", 4}, {"ctx", 16}};
 static const Layout L_BEAT{{"data", 256}, {"ctx", 16}, {"last", 1}, {"resp", 2}};
 
@@ -446,6 +446,7 @@ struct Bench {
                (unsigned long long)c.get(L_CHUNK, "seg1_addr"), (unsigned long long)c.get(L_CHUNK, "seg1_len"),
                (unsigned long long)c.get(L_CHUNK, "status"), last);
     CHECK(run, tag == r.tag, "record tag %u, expected %u (request %d)", tag, r.tag, r.id);
+    CHECK(run, !c.get(L_CHUNK, "more"), "request %d: PRP record with more set", r.id);
     int k = r.records++;
     bool ends = false;
 

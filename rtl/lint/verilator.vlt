@@ -6,3 +6,6 @@ lint_off -rule LATCH -file "*/tn_cg.sv"
 // Assertions name the asynchronous reset in disable iff, which Verilator
 // counts as a synchronous use
 lint_off -rule SYNCASYNCNET
+// Bytes 12 to 14 of an SGL descriptor carry nothing we use, and the buffer
+// keeps only two flags in them
+lint_off -rule UNUSEDSIGNAL -file "*/tn_prp_sgl*.sv" -match "*119:9*"

@@ -1,3 +1,5 @@
 tn_prp_pkg.sv
 tn_prp_list.sv
+tn_prp_sgl.sv
+tn_prp_sgl_emit.sv
 tn_prp.sv

@@ -1,11 +1,11 @@
-// PRP walker
+// PRP and SGL walker
 //
-// Each request takes the next walker context in order. The walker reads the
-// PRP list of the oldest context that still needs entries into that
-// context's 64-entry window, following chain pointers at list page ends,
-// while the emitter turns the head context into one record per 4 KiB chunk
-// of transfer offset. A context is released with its final record, and that
-// record waits until no list read of the context is outstanding.
+// Each request takes the next walker context in order, as a PRP or an SGL
+// context. The list walker reads PRP lists into 64-entry windows and the SGL
+// walker reads segments into 32-descriptor windows, both ahead of the
+// emitters, which turn the head context into records of each 4 KiB chunk of
+// transfer offset. A context is released with its final record, and that
+// record waits until no host read of the context is outstanding.
 module tn_prp
   import tn_pkg::*;
   import tn_prp_pkg::*;
@@ -47,30 +47,9 @@ module tn_prp
     E_WAIT,
     E_READ,
     E_OUT,
-    E_FINAL
+    E_FINAL,
+    E_SGL
   } emit_e;
-
-  localparam status_t ST_OFFSET = '{
-      dnr: 1'b0,
-      more: 1'b0,
-      crd: 2'd0,
-      sct: SCT_GENERIC,
-      sc: SC_PRP_OFFSET_INVALID
-  };
-  localparam status_t ST_XFER = '{
-      dnr: 1'b0,
-      more: 1'b0,
-      crd: 2'd0,
-      sct: SCT_GENERIC,
-      sc: SC_DATA_XFER_ERROR
-  };
-  localparam status_t ST_INTERNAL = '{
-      dnr: 1'b0,
-      more: 1'b0,
-      crd: 2'd0,
-      sct: SCT_GENERIC,
-      sc: SC_INTERNAL_ERROR
-  };
 
   // ------------------------------------------------------------------
   // Input stage and context ring
@@ -94,6 +73,7 @@ module tn_prp
   kidx_t lastk_q[PRP_CTXS];
   logic [PRP_CTXS-1:0] list_q;
   logic [PRP_CTXS-1:0] more_q;
+  logic [PRP_CTXS-1:0] sgl_q;
 
   // Context control
   logic [PRP_CTXS-1:0] skip_q, skip_d;
@@ -163,8 +143,9 @@ module tn_prp
       // PRP2 is a list when the whole command, not just this request, runs
       // past the second page. A total of 0 or one short of the request end
       // falls back to the request end.
-      list_q[t]  <= (in_lastk >= 2) || (in_has_total_q && total_lastk >= 2);
+      list_q[t]  <= !in_q.sgl && ((in_lastk >= 2) || (in_has_total_q && total_lastk >= 2));
       more_q[t]  <= in_has_total_q && (total_lastk > in_lastk);
+      sgl_q[t]   <= in_q.sgl;
     end
   end
 
@@ -201,6 +182,31 @@ module tn_prp
   logic beat_err;
   logic beat_err_xfer;
   kidx_t beat_err_k;
+  logic list_hrd_valid;
+  hrd_req_t list_hrd;
+  logic list_hrdb_valid;
+  logic sgl_hold;
+  ctx_idx_t sgl_w;
+  logic sgl_busy;
+  logic sgl_idle;
+  logic sgl_hrd_valid;
+  hrd_req_t sgl_hrd;
+  logic sgl_hrdb_valid;
+  logic [PRP_CTXS-1:0] sgl_reading;
+  sgl_pos_t sgl_pos;
+  logic sgl_halt;
+  logic sgl_clear;
+  sgl_slot_t sgl_clear_slot;
+  logic sgl_re;
+  sgl_slot_t sgl_rslot;
+  sgl_desc_t [1:0] sgl_pair;
+  logic [SGL_WIN-1:0] sgl_head_valid;
+  logic [SGL_WIN-1:0] sgl_head_fault;
+  logic sgl_emit_busy;
+  logic sgl_present;
+  logic sgl_rec_valid;
+  prp_chunk_t sgl_rec;
+  logic sgl_release;
 
   tn_prp_list u_list (
       .clk_i          (clk_i),
@@ -220,11 +226,12 @@ module tn_prp
       .walk_more_i    (more_q[w]),
       .walk_err_o     (walk_err),
       .walk_err_k_o   (walk_err_k),
+      .hold_i         (sgl_hold),
       .ctx_reading_o  (ctx_reading),
-      .hrd_valid_o    (hrd_valid_o),
+      .hrd_valid_o    (list_hrd_valid),
       .hrd_ready_i    (hrd_ready_i),
-      .hrd_o          (hrd_o),
-      .hrdb_valid_i   (hrdb_valid_i),
+      .hrd_o          (list_hrd),
+      .hrdb_valid_i   (list_hrdb_valid),
       .hrdb_ready_o   (hrdb_ready_o),
       .hrdb_i         (hrdb_i),
       .bank_we_o      (bank_we),
@@ -357,7 +364,9 @@ module tn_prp
       E_START: begin
         if (emit_active) begin
           emit_busy = 1'b1;
-          if (skip_q[h]) begin
+          if (sgl_q[h]) begin
+            emit_state_d = E_SGL;
+          end else if (skip_q[h]) begin
             final_d = STATUS_OK;
             emit_state_d = E_FINAL;
           end else if (prp1_q[h][1:0] != '0) begin
@@ -473,6 +482,15 @@ module tn_prp
         end
       end
 
+      E_SGL: begin
+        emit_busy = sgl_emit_busy;
+        if (sgl_release) begin
+          release_ctx = 1'b1;
+          need_k_d = kidx_t'(1);
+          emit_state_d = E_START;
+        end
+      end
+
       default: emit_state_d = E_START;
     endcase
   end
@@ -502,8 +520,84 @@ module tn_prp
   end
 
   // The final record of a request waits for its last list read
-  assign prpc_valid_o = (emit_state_q == E_OUT) && (!out_q.last || !ctx_reading[h]);
-  assign prpc_o = out_q;
+  assign prpc_valid_o = ((emit_state_q == E_OUT) && (!out_q.last || !ctx_reading[h]))
+      || ((emit_state_q == E_SGL) && sgl_rec_valid);
+  assign prpc_o = (emit_state_q == E_SGL) ? sgl_rec : out_q;
+
+  // ------------------------------------------------------------------
+  // SGL walker and emitter
+  // ------------------------------------------------------------------
+  // Segment reads carry their walker in one ctx bit
+  assign sgl_hrdb_valid = hrdb_valid_i && hrdb_i.ctx[SGL_CTX_BIT];
+  assign list_hrdb_valid = hrdb_valid_i && !hrdb_i.ctx[SGL_CTX_BIT];
+
+  tn_prp_sgl u_sgl (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .clr_i            (clr_i),
+      .ret_i            (ret_i),
+      .hrd_en_i         (hrd_en_i),
+      .busy_o           (sgl_busy),
+      .idle_o           (sgl_idle),
+      .head_i           (head_q),
+      .tail_i           (tail_q),
+      .release_i        (release_ctx),
+      .walk_o           (sgl_w),
+      .walk_sgl_i       (sgl_q[sgl_w]),
+      .walk_skip_i      (skip_q[sgl_w]),
+      .walk_addr_i      (prp1_q[sgl_w]),
+      .walk_word_i      (prp2_q[sgl_w]),
+      .list_issue_i     (list_hrd_valid),
+      .issue_hold_o     (sgl_hold),
+      .ctx_reading_o    (sgl_reading),
+      .hrd_valid_o      (sgl_hrd_valid),
+      .hrd_ready_i      (hrd_ready_i),
+      .hrd_o            (sgl_hrd),
+      .hrdb_valid_i     (sgl_hrdb_valid),
+      .hrdb_i           (hrdb_i),
+      .emit_pos_i       (sgl_pos),
+      .emit_halt_i      (sgl_halt),
+      .emit_clear_i     (sgl_clear),
+      .emit_clear_slot_i(sgl_clear_slot),
+      .emit_re_i        (sgl_re),
+      .emit_rslot_i     (sgl_rslot),
+      .emit_pair_o      (sgl_pair),
+      .head_valid_o     (sgl_head_valid),
+      .head_fault_o     (sgl_head_fault)
+  );
+
+  tn_prp_sgl_emit u_sgl_emit (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clr_i       (clr_i),
+      .hrd_en_i    (hrd_en_i),
+      .busy_o      (sgl_emit_busy),
+      .present_o   (sgl_present),
+      .active_i    (emit_state_q == E_SGL),
+      .tag_i       (tag_q[h]),
+      .end_i       (end_q[h]),
+      .sgl_addr_i  (prp1_q[h]),
+      .sgl_word_i  (prp2_q[h]),
+      .skip_i      (skip_q[h]),
+      .reading_i   (sgl_reading[h]),
+      .head_valid_i(sgl_head_valid),
+      .head_fault_i(sgl_head_fault),
+      .re_o        (sgl_re),
+      .rslot_o     (sgl_rslot),
+      .pair_i      (sgl_pair),
+      .clear_o     (sgl_clear),
+      .clear_slot_o(sgl_clear_slot),
+      .halt_o      (sgl_halt),
+      .pos_o       (sgl_pos),
+      .rec_valid_o (sgl_rec_valid),
+      .rec_ready_i (prpc_ready_i),
+      .rec_o       (sgl_rec),
+      .release_o   (sgl_release)
+  );
+
+  // Only one walker is in its issue state at a time
+  assign hrd_valid_o = list_hrd_valid || sgl_hrd_valid;
+  assign hrd_o = sgl_hrd_valid ? sgl_hrd : list_hrd;
 
   // ------------------------------------------------------------------
   // Context control updates
@@ -591,12 +685,13 @@ module tn_prp
   // ------------------------------------------------------------------
   // Status
   // ------------------------------------------------------------------
-  assign busy_o = alloc || list_busy || emit_busy;
+  assign busy_o = alloc || list_busy || sgl_busy || emit_busy;
 
   // A record waiting for tn_cmd does not count against idle. Dispatch stops
   // during a controller reset and leaves requests in their contexts until the
   // clear, so only list reads and steps we can still take ourselves matter.
-  assign idle_o = list_idle && !list_busy && !alloc && (!emit_busy || (emit_state_q == E_OUT));
+  assign idle_o = list_idle && !list_busy && sgl_idle && !sgl_busy && !alloc
+      && (!emit_busy || (emit_state_q == E_OUT) || (emit_state_q == E_SGL && sgl_present));
 
   // ------------------------------------------------------------------
   // Checks
@@ -607,6 +702,8 @@ module tn_prp
   `TN_ASSERT_IMPL(RequestHasLength, prp_valid_i, prp_i.length != '0, clk_i, rst_ni)
   `TN_ASSERT_IMPL(SkipMatchesHead, skip_valid_i && skip_ready_o, skip_i == tag_q[h], clk_i, rst_ni)
   `TN_ASSERT_IMPL(ReleaseNotReading, release_ctx, !ctx_reading[h], clk_i, rst_ni)
+  `TN_ASSERT_IMPL(SglRequestFromStart, prp_valid_i && prp_i.sgl, prp_i.offset == '0, clk_i, rst_ni)
+  `TN_ASSERT_IMPL(SglNeverMore, prpc_valid_o && emit_state_q != E_SGL, !prpc_o.more, clk_i, rst_ni)
   `TN_ASSERT_IMPL(ChunkFitsTwoPages, emit_state_q == E_OUT && out_q.status == STATUS_OK,
                   (14'(out_q.seg0.len) + 14'(out_q.seg1.len)) <= 14'(PAGE_BYTES), clk_i, rst_ni)
 

@@ -27,6 +27,7 @@ module tn_prp_list
     input  logic                      walk_more_i,
     output logic                      walk_err_o,
     output kidx_t                     walk_err_k_o,
+    input  logic                      hold_i,
     output logic       [PRP_CTXS-1:0] ctx_reading_o,
     output logic                      hrd_valid_o,
     input  logic                      hrd_ready_i,
@@ -140,7 +141,7 @@ module tn_prp_list
     run_take_chain = run_chain_here && (kidx_t'(run_num) == run_data) && (run_num < run_block);
 
     // Wait for a quarter window rather than trickle single entries
-    run_can_issue = (run_num != '0 || run_take_chain) && read_free_any
+    run_can_issue = (run_num != '0 || run_take_chain) && read_free_any && !hold_i
         && (run_num == run_natural || run_num >= NUM_W'(WIN / 4));
     run_slots = (NUM_W + 1)'(run_num) + (NUM_W + 1)'(run_take_chain);
     run_bytes = 10'(run_slots) << 3;

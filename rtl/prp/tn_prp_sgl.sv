@@ -146,6 +146,12 @@ module tn_prp_sgl
       run_num = run_room;
     end
 
+    // A read that stops short of the segment end ends on a beat, so every
+    // descriptor it brings in is one we asked for
+    if (run_num != '0 && (SEG_W - 4)'(run_num) != run_seg_descs && (run_num[0] ^ seg_addr_q[4])) begin
+      run_num = run_num - 1'b1;
+    end
+
     // Wait for a quarter window rather than trickle single descriptors, and
     // leave the list walker one cycle after each of our reads
     run_ready = (run_num != '0) && read_free_any

@@ -106,6 +106,7 @@ module tn_prp_sgl_emit
   logic chunk_done;
   logic xfer_done;
   logic [REM_W-1:0] rem_after;
+  logic [REM_W-1:0] rem_next_chunk;
 
   // SGL1 is the last descriptor of its own segment
   always_comb begin
@@ -137,6 +138,10 @@ module tn_prp_sgl_emit
     chunk_done = (piece == chunk_left_q);
     xfer_done = chunk_done && (rem_q == REM_W'(chunk_left_q));
     rem_after = rem_q - REM_W'(piece);
+
+    // What the next chunk holds depends only on the current chunk's size, so
+    // it does not wait for the piece
+    rem_next_chunk = rem_q - REM_W'(chunk_left_q);
   end
 
   // Once a block is used up, the list must go on or the transfer is short.
@@ -246,7 +251,8 @@ module tn_prp_sgl_emit
         rem_d = rem_after;
         chunk_left_d = chunk_left_q - piece;
         if (chunk_done) begin
-          chunk_left_d = (rem_after < REM_W'(PAGE_BYTES)) ? left_t'(rem_after) : left_t'(PAGE_BYTES);
+          chunk_left_d = (rem_next_chunk < REM_W'(PAGE_BYTES)) ? left_t'(rem_next_chunk)
+              : left_t'(PAGE_BYTES);
         end
         if (chunk_done || rec_open_q) begin
           rec_open_d = 1'b0;

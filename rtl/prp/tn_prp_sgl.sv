@@ -201,12 +201,17 @@ module tn_prp_sgl
       W_IDLE: begin
         if (walk_q != tail_i) begin
           walk_busy = 1'b1;
-          if (walk_sgl_i && !walk_stop && sgl_known(first_desc.kind, first_desc.subtype) && sgl_is_segment(first_desc.kind)
-              && sgl_segment_ok(first_desc.addr[3:0], first_desc.len)) begin
-            seg_addr_d = first_desc.addr;
-            seg_left_d = first_desc.len;
-            seg_last_d = (first_desc.kind == SGL_LAST_SEGMENT);
-            walk_pos_d = '0;
+          if (walk_sgl_i && !walk_stop && sgl_known(
+                  first_desc.kind, first_desc.subtype
+              ) && sgl_is_segment(
+                  first_desc.kind
+              ) && sgl_segment_ok(
+                  first_desc.addr[3:0], first_desc.len
+              )) begin
+            seg_addr_d   = first_desc.addr;
+            seg_left_d   = first_desc.len;
+            seg_last_d   = (first_desc.kind == SGL_LAST_SEGMENT);
+            walk_pos_d   = '0;
             walk_state_d = W_RUN;
           end else begin
             walk_d = walk_q + 1'b1;
@@ -239,9 +244,9 @@ module tn_prp_sgl
         walk_busy = 1'b1;
         issue_hold_o = 1'b1;
         if (hrd_ready_i) begin
-          walk_pos_d = walk_pos_q + sgl_pos_t'(issue_num_q);
-          seg_addr_d = seg_addr_q + (HADDR_W'(issue_num_q) << 4);
-          seg_left_d = seg_left_q - (SEG_W'(issue_num_q) << 4);
+          walk_pos_d   = walk_pos_q + sgl_pos_t'(issue_num_q);
+          seg_addr_d   = seg_addr_q + (HADDR_W'(issue_num_q) << 4);
+          seg_left_d   = seg_left_q - (SEG_W'(issue_num_q) << 4);
           chain_read_d = issue_read_q;
           if (!issue_seg_end_q) begin
             walk_state_d = W_RUN;
@@ -261,11 +266,16 @@ module tn_prp_sgl
           walk_state_d = W_IDLE;
         end else if (!read_valid_q[chain_read_q]) begin
           walk_busy = 1'b1;
-          if (!chain_bad_q && sgl_known(chain_desc_q.kind, chain_desc_q.subtype) && sgl_is_segment(chain_desc_q.kind)
-              && sgl_segment_ok(chain_desc_q.addr[3:0], chain_desc_q.len)) begin
-            seg_addr_d = chain_desc_q.addr;
-            seg_left_d = chain_desc_q.len;
-            seg_last_d = (chain_desc_q.kind == SGL_LAST_SEGMENT);
+          if (!chain_bad_q && sgl_known(
+                  chain_desc_q.kind, chain_desc_q.subtype
+              ) && sgl_is_segment(
+                  chain_desc_q.kind
+              ) && sgl_segment_ok(
+                  chain_desc_q.addr[3:0], chain_desc_q.len
+              )) begin
+            seg_addr_d   = chain_desc_q.addr;
+            seg_left_d   = chain_desc_q.len;
+            seg_last_d   = (chain_desc_q.kind == SGL_LAST_SEGMENT);
             walk_state_d = W_RUN;
           end else begin
             walk_d = walk_q + 1'b1;
@@ -394,8 +404,8 @@ module tn_prp_sgl
       sgl_slot_t slot;
       logic bank;
       sgl_desc_t desc;
-      index = $signed((NUM_W + 2)'({b1_beat_q, 1'b0})) + $signed((NUM_W + 2)'(lane))
-          - $signed((NUM_W + 2)'(read_lane_q[b1_read_q]));
+      index = $signed((NUM_W + 2)'({b1_beat_q, 1'b0})) + $signed((NUM_W + 2)'(lane)) -
+          $signed((NUM_W + 2)'(read_lane_q[b1_read_q]));
       slot = read_slot_q[b1_read_q] + sgl_slot_t'(index);
       bank = slot[0];
       desc = sgl_desc_t'(b1_data_q[lane*DESC_W+:DESC_W]);
@@ -426,20 +436,20 @@ module tn_prp_sgl
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_valid_q <= '0;
-      read_bad_q <= '0;
+      read_bad_q   <= '0;
       for (int unsigned i = 0; i < SGL_READS; i++) begin
         read_beat_q[i] <= '0;
       end
     end else if (clr_i) begin
       read_valid_q <= '0;
-      read_bad_q <= '0;
+      read_bad_q   <= '0;
       for (int unsigned i = 0; i < SGL_READS; i++) begin
         read_beat_q[i] <= '0;
       end
     end else begin
       if (read_issue) begin
         read_valid_q[issue_read_q] <= 1'b1;
-        read_bad_q[issue_read_q] <= 1'b0;
+        read_bad_q[issue_read_q]   <= 1'b0;
       end
       if (b1_valid_q && b1_bad_q) begin
         read_bad_q[b1_read_q] <= 1'b1;
@@ -571,8 +581,8 @@ module tn_prp_sgl
                   (10'(hrd_o.addr[8:0]) + (10'(issue_num_q) << 4)) <= 10'(HOST_RD_MAX_BYTES),
                   clk_i, rst_ni)
   `TN_ASSERT_IMPL(SegmentReadAligned, hrd_valid_o, hrd_o.addr[3:0] == '0, clk_i, rst_ni)
-  `TN_ASSERT_IMPL(SegmentReadFitsWindow, walk_state_q == W_ISSUE,
-                  issue_num_q <= num_t'(run_room), clk_i, rst_ni)
+  `TN_ASSERT_IMPL(SegmentReadFitsWindow, walk_state_q == W_ISSUE, issue_num_q <= num_t'(run_room),
+                  clk_i, rst_ni)
   `TN_ASSERT_IMPL(WindowInRange, walk_state_q != W_IDLE, run_room <= sgl_pos_t'(SGL_WIN), clk_i,
                   rst_ni)
   `TN_ASSERT_IMPL(BeatHasRead, hrdb_valid_i, read_valid_q[beat_read], clk_i, rst_ni)

@@ -10,32 +10,32 @@ module tn_prp_sgl_emit
   import tn_pkg::*;
   import tn_prp_pkg::*;
 (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
-    input  logic                    clr_i,
-    input  logic                    hrd_en_i,
-    output logic                    busy_o,
-    output logic                    present_o,
-    input  logic                    active_i,
-    input  tag_t                    tag_i,
-    input  logic      [ XLEN_W:0]   end_i,
-    input  haddr_t                  sgl_addr_i,
-    input  haddr_t                  sgl_word_i,
-    input  logic                    skip_i,
-    input  logic                    reading_i,
-    input  logic      [SGL_WIN-1:0] head_valid_i,
-    input  logic      [SGL_WIN-1:0] head_fault_i,
-    output logic                    re_o,
-    output sgl_slot_t               rslot_o,
-    input  sgl_desc_t [        1:0] pair_i,
-    output logic                    clear_o,
-    output sgl_slot_t               clear_slot_o,
-    output logic                    halt_o,
-    output sgl_pos_t                pos_o,
-    output logic                    rec_valid_o,
-    input  logic                    rec_ready_i,
-    output prp_chunk_t              rec_o,
-    output logic                    release_o
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     clr_i,
+    input  logic                     hrd_en_i,
+    output logic                     busy_o,
+    output logic                     present_o,
+    input  logic                     active_i,
+    input  tag_t                     tag_i,
+    input  logic       [   XLEN_W:0] end_i,
+    input  haddr_t                   sgl_addr_i,
+    input  haddr_t                   sgl_word_i,
+    input  logic                     skip_i,
+    input  logic                     reading_i,
+    input  logic       [SGL_WIN-1:0] head_valid_i,
+    input  logic       [SGL_WIN-1:0] head_fault_i,
+    output logic                     re_o,
+    output sgl_slot_t                rslot_o,
+    input  sgl_desc_t  [        1:0] pair_i,
+    output logic                     clear_o,
+    output sgl_slot_t                clear_slot_o,
+    output logic                     halt_o,
+    output sgl_pos_t                 pos_o,
+    output logic                     rec_valid_o,
+    input  logic                     rec_ready_i,
+    output prp_chunk_t               rec_o,
+    output logic                     release_o
 );
 
   `include "tn_assert.svh"
@@ -201,7 +201,7 @@ module tn_prp_sgl_emit
 
       S_FETCH: begin
         if (skip_i) begin
-          busy_o = 1'b1;
+          busy_o  = 1'b1;
           final_d = STATUS_OK;
           state_d = S_FINAL;
         end else if (head_valid_i[slot]) begin
@@ -211,7 +211,7 @@ module tn_prp_sgl_emit
           use_second_d = 1'b0;
           state_d = S_DECODE;
         end else if (starved) begin
-          busy_o = 1'b1;
+          busy_o  = 1'b1;
           final_d = ST_INTERNAL;
           state_d = S_FINAL;
         end

@@ -14,7 +14,8 @@ The RTL is ``tn_prp`` (requests, contexts, entry buffer, PRP record emitter
 and the sharing of the host read client), ``tn_prp_list`` (the list walker
 and the list read table), ``tn_prp_sgl`` (the segment walker, the segment
 read table and the descriptor buffer), ``tn_prp_sgl_emit`` (the SGL record
-emitter) and ``tn_prp_pkg`` (sizes, index types and statuses).
+emitter), ``tn_prp_rtab`` (the outstanding reads and beat stage that both
+walkers use) and ``tn_prp_pkg`` (sizes, index types and statuses).
 
 Requests and contexts
 ^^^^^^^^^^^^^^^^^^^^^

@@ -66,26 +66,14 @@ module tn_prp_list
   // ------------------------------------------------------------------
   // List read table
   // ------------------------------------------------------------------
-  logic [READS-1:0] read_valid_q;
+  logic [READS-1:0] read_valid;
   ctx_idx_t read_ctx_q[READS];
   kidx_t read_k_q[READS];
   logic [1:0] read_lane_q[READS];
   logic [NUM_W-1:0] read_num_q[READS];
   logic [READS-1:0] read_chain_q;
-  logic [3:0] read_beat_q[READS];
   logic read_free_any;
   read_idx_t read_free_idx;
-
-  always_comb begin
-    read_free_any = 1'b0;
-    read_free_idx = '0;
-    for (int i = int'(READS) - 1; i >= 0; i--) begin
-      if (!read_valid_q[i]) begin
-        read_free_any = 1'b1;
-        read_free_idx = read_idx_t'(i);
-      end
-    end
-  end
 
 
   // ------------------------------------------------------------------
@@ -152,7 +140,7 @@ module tn_prp_list
   always_comb begin
     ctx_reading_o = '0;
     for (int unsigned i = 0; i < READS; i++) begin
-      if (read_valid_q[i]) begin
+      if (read_valid[i]) begin
         ctx_reading_o[read_ctx_q[i]] = 1'b1;
       end
     end
@@ -229,7 +217,7 @@ module tn_prp_list
       end
 
       W_CHAIN: begin
-        if (!read_valid_q[chain_read_q]) begin
+        if (!read_valid[chain_read_q]) begin
           walk_busy = 1'b1;
           if (walk_stop_i) begin
             walk_d = walk_q + 1'b1;
@@ -294,36 +282,41 @@ module tn_prp_list
   // ------------------------------------------------------------------
   // List beats
   // ------------------------------------------------------------------
+  // The b1 signals are the registered beat stage of the read table
   logic b1_valid_q;
   data_t b1_data_q;
   read_idx_t b1_read_q;
-  logic b1_last_q;
   logic b1_bad_q;
   logic [3:0] b1_beat_q;
-  read_idx_t beat_read;
 
   assign hrdb_ready_o = 1'b1;
-  assign beat_read = read_idx_t'(hrdb_i.ctx);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      b1_valid_q <= 1'b0;
-    end else if (clr_i) begin
-      b1_valid_q <= 1'b0;
-    end else begin
-      b1_valid_q <= hrdb_valid_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (hrdb_valid_i) begin
-      b1_data_q <= hrdb_i.data;
-      b1_read_q <= beat_read;
-      b1_last_q <= hrdb_i.last;
-      b1_bad_q  <= (hrdb_i.resp != HRESP_OK);
-      b1_beat_q <= read_beat_q[beat_read];
-    end
-  end
+  // The table frees an entry on its last beat, and the list walker has no
+  // other use for the flag
+  /* verilator lint_off PINCONNECTEMPTY */
+  // slang lint_off empty-output-connection
+  tn_prp_rtab #(
+      .READS(READS)
+  ) u_rtab (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clr_i       (clr_i),
+      .issue_i     (read_issue),
+      .issue_idx_i (issue_read_q),
+      .hrdb_valid_i(hrdb_valid_i),
+      .hrdb_i      (hrdb_i),
+      .valid_o     (read_valid),
+      .free_any_o  (read_free_any),
+      .free_idx_o  (read_free_idx),
+      .beat_valid_o(b1_valid_q),
+      .beat_data_o (b1_data_q),
+      .beat_read_o (b1_read_q),
+      .beat_last_o (),
+      .beat_bad_o  (b1_bad_q),
+      .beat_num_o  (b1_beat_q)
+  );
+  // slang lint_on empty-output-connection
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Lane to bank mapping
   kidx_t b2_k;
@@ -381,31 +374,7 @@ module tn_prp_list
     end
   end
 
-  // Read table updates
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_valid_q <= '0;
-      for (int unsigned i = 0; i < READS; i++) begin
-        read_beat_q[i] <= '0;
-      end
-    end else if (clr_i) begin
-      read_valid_q <= '0;
-      for (int unsigned i = 0; i < READS; i++) begin
-        read_beat_q[i] <= '0;
-      end
-    end else begin
-      if (read_issue) begin
-        read_valid_q[issue_read_q] <= 1'b1;
-      end
-      if (b1_valid_q && b1_last_q) begin
-        read_valid_q[b1_read_q] <= 1'b0;
-      end
-      if (hrdb_valid_i) begin
-        read_beat_q[beat_read] <= hrdb_i.last ? 4'd0 : read_beat_q[beat_read] + 1'b1;
-      end
-    end
-  end
-
+  // Read table fields
   always_ff @(posedge clk_i) begin
     if (read_issue) begin
       read_ctx_q[issue_read_q] <= w;
@@ -422,7 +391,7 @@ module tn_prp_list
   assign walk_o = w;
   assign beat_valid_o = b1_valid_q;
   assign busy_o = walk_busy || b1_valid_q;
-  assign idle_o = (read_valid_q == '0) && !b1_valid_q;
+  assign idle_o = (read_valid == '0) && !b1_valid_q;
 
   // ------------------------------------------------------------------
   // Checks
@@ -432,7 +401,6 @@ module tn_prp_list
                   (8'(hrd_o.addr[PAGE_SHIFT-1:5]) + 8'(hrd_o.len)) < 8'd128, clk_i, rst_ni)
   `TN_ASSERT_IMPL(ListReadIn512, hrd_valid_o, (5'(hrd_o.addr[8:5]) + 5'(hrd_o.len)) < 5'd16, clk_i,
                   rst_ni)
-  `TN_ASSERT_IMPL(BeatHasRead, hrdb_valid_i, read_valid_q[beat_read], clk_i, rst_ni)
   `TN_ASSERT_IMPL(WalkerLeftHead, release_i && walk_q == head_i,
                   walk_state_q == W_IDLE || walk_state_q == W_RUN, clk_i, rst_ni)
   `TN_ASSERT_IMPL(WalkerOnLiveContext, walk_state_q != W_IDLE, walk_q != tail_i, clk_i, rst_ni)

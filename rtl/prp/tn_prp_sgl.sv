@@ -60,13 +60,20 @@ module tn_prp_sgl
     W_CHAIN
   } walk_e;
 
+  // A Segment or Last Segment descriptor that passes checks 1 to 3
+  function automatic logic names_segment(sgl_desc_t d);
+    logic known;
+    known = sgl_known(d.kind, d.subtype);
+    return known && sgl_is_segment(d.kind) && sgl_segment_ok(d.addr[3:0], d.len);
+  endfunction
+
   ctx_idx_t h;
   assign h = head_i[CTX_IDX_W-1:0];
 
   // ------------------------------------------------------------------
   // Segment read table
   // ------------------------------------------------------------------
-  logic [SGL_READS-1:0] read_valid_q;
+  logic [SGL_READS-1:0] read_valid;
   ctx_idx_t read_ctx_q[SGL_READS];
   sgl_slot_t read_slot_q[SGL_READS];
   logic [SGL_READS-1:0] read_lane_q;
@@ -75,20 +82,8 @@ module tn_prp_sgl
   logic [SGL_READS-1:0] read_in_last_q;
   logic [SGL_WIN-1:0] read_mask_q[SGL_READS];
   logic [SGL_READS-1:0] read_bad_q;
-  logic [3:0] read_beat_q[SGL_READS];
   logic read_free_any;
   sgl_read_t read_free_idx;
-
-  always_comb begin
-    read_free_any = 1'b0;
-    read_free_idx = '0;
-    for (int i = int'(SGL_READS) - 1; i >= 0; i--) begin
-      if (!read_valid_q[i]) begin
-        read_free_any = 1'b1;
-        read_free_idx = sgl_read_t'(i);
-      end
-    end
-  end
 
   // ------------------------------------------------------------------
   // Walker
@@ -116,6 +111,8 @@ module tn_prp_sgl
   logic walk_stop;
 
   sgl_desc_t first_desc;
+  sgl_desc_t next_seg;
+  logic next_seg_ok;
   sgl_pos_t run_base;
   sgl_pos_t run_room;
   num_t run_block;
@@ -130,6 +127,8 @@ module tn_prp_sgl
 
   assign w = walk_q[CTX_IDX_W-1:0];
   assign first_desc = sgl_desc_t'({walk_word_i, walk_addr_i});
+  assign next_seg = (walk_state_q == W_CHAIN) ? chain_desc_q : first_desc;
+  assign next_seg_ok = names_segment(next_seg);
   assign walk_stop = walk_skip_i || halt_q[w] || !hrd_en_i;
 
   always_comb begin
@@ -171,7 +170,7 @@ module tn_prp_sgl
   always_comb begin
     ctx_reading_o = '0;
     for (int unsigned i = 0; i < SGL_READS; i++) begin
-      if (read_valid_q[i]) begin
+      if (read_valid[i]) begin
         ctx_reading_o[read_ctx_q[i]] = 1'b1;
       end
     end
@@ -201,16 +200,7 @@ module tn_prp_sgl
       W_IDLE: begin
         if (walk_q != tail_i) begin
           walk_busy = 1'b1;
-          if (walk_sgl_i && !walk_stop && sgl_known(
-                  first_desc.kind, first_desc.subtype
-              ) && sgl_is_segment(
-                  first_desc.kind
-              ) && sgl_segment_ok(
-                  first_desc.addr[3:0], first_desc.len
-              )) begin
-            seg_addr_d   = first_desc.addr;
-            seg_left_d   = first_desc.len;
-            seg_last_d   = (first_desc.kind == SGL_LAST_SEGMENT);
+          if (walk_sgl_i && !walk_stop && next_seg_ok) begin
             walk_pos_d   = '0;
             walk_state_d = W_RUN;
           end else begin
@@ -264,18 +254,9 @@ module tn_prp_sgl
           walk_busy = 1'b1;
           walk_d = walk_q + 1'b1;
           walk_state_d = W_IDLE;
-        end else if (!read_valid_q[chain_read_q]) begin
+        end else if (!read_valid[chain_read_q]) begin
           walk_busy = 1'b1;
-          if (!chain_bad_q && sgl_known(
-                  chain_desc_q.kind, chain_desc_q.subtype
-              ) && sgl_is_segment(
-                  chain_desc_q.kind
-              ) && sgl_segment_ok(
-                  chain_desc_q.addr[3:0], chain_desc_q.len
-              )) begin
-            seg_addr_d   = chain_desc_q.addr;
-            seg_left_d   = chain_desc_q.len;
-            seg_last_d   = (chain_desc_q.kind == SGL_LAST_SEGMENT);
+          if (!chain_bad_q && next_seg_ok) begin
             walk_state_d = W_RUN;
           end else begin
             walk_d = walk_q + 1'b1;
@@ -286,6 +267,13 @@ module tn_prp_sgl
 
       default: walk_state_d = W_IDLE;
     endcase
+
+    // A new segment comes from SGL1 or from the end of the last one
+    if ((walk_state_q == W_IDLE || walk_state_q == W_CHAIN) && walk_state_d == W_RUN) begin
+      seg_addr_d = next_seg.addr;
+      seg_left_d = next_seg.len;
+      seg_last_d = (next_seg.kind == SGL_LAST_SEGMENT);
+    end
 
     // The walker never stays on a context the emitter has let go
     if (release_i && walk_q == head_i) begin
@@ -347,35 +335,33 @@ module tn_prp_sgl
   // ------------------------------------------------------------------
   // Segment beats
   // ------------------------------------------------------------------
-  logic b1_valid_q;
-  data_t b1_data_q;
-  sgl_read_t b1_read_q;
-  logic b1_last_q;
-  logic b1_bad_q;
-  logic [3:0] b1_beat_q;
+  logic beat_valid;
+  data_t beat_data;
   sgl_read_t beat_read;
+  logic beat_last;
+  logic beat_bad;
+  logic [3:0] beat_num;
 
-  assign beat_read = sgl_read_t'(hrdb_i.ctx);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      b1_valid_q <= 1'b0;
-    end else if (clr_i) begin
-      b1_valid_q <= 1'b0;
-    end else begin
-      b1_valid_q <= hrdb_valid_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (hrdb_valid_i) begin
-      b1_data_q <= hrdb_i.data;
-      b1_read_q <= beat_read;
-      b1_last_q <= hrdb_i.last;
-      b1_bad_q  <= (hrdb_i.resp != HRESP_OK);
-      b1_beat_q <= read_beat_q[beat_read];
-    end
-  end
+  tn_prp_rtab #(
+      .READS(SGL_READS)
+  ) u_rtab (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clr_i       (clr_i),
+      .issue_i     (read_issue),
+      .issue_idx_i (issue_read_q),
+      .hrdb_valid_i(hrdb_valid_i),
+      .hrdb_i      (hrdb_i),
+      .valid_o     (read_valid),
+      .free_any_o  (read_free_any),
+      .free_idx_o  (read_free_idx),
+      .beat_valid_o(beat_valid),
+      .beat_data_o (beat_data),
+      .beat_read_o (beat_read),
+      .beat_last_o (beat_last),
+      .beat_bad_o  (beat_bad),
+      .beat_num_o  (beat_num)
+  );
 
   // Lane to bank mapping. The two descriptors of a beat are consecutive,
   // so they always fall in different banks.
@@ -390,10 +376,10 @@ module tn_prp_sgl
   sgl_desc_t chain_word;
 
   always_comb begin
-    b2_ctx = read_ctx_q[b1_read_q];
-    b2_num = read_num_q[b1_read_q];
-    b2_done = b1_valid_q && b1_last_q;
-    b2_bad = read_bad_q[b1_read_q] || b1_bad_q;
+    b2_ctx = read_ctx_q[beat_read];
+    b2_num = read_num_q[beat_read];
+    b2_done = beat_valid && beat_last;
+    b2_bad = read_bad_q[beat_read] || beat_bad;
     bank_we = '0;
     bank_waddr = '0;
     bank_wdata = '0;
@@ -404,18 +390,18 @@ module tn_prp_sgl
       sgl_slot_t slot;
       logic bank;
       sgl_desc_t desc;
-      index = $signed((NUM_W + 2)'({b1_beat_q, 1'b0})) + $signed((NUM_W + 2)'(lane)) -
-          $signed((NUM_W + 2)'(read_lane_q[b1_read_q]));
-      slot = read_slot_q[b1_read_q] + sgl_slot_t'(index);
+      index = $signed((NUM_W + 2)'({beat_num, 1'b0})) + $signed((NUM_W + 2)'(lane)) -
+          $signed((NUM_W + 2)'(read_lane_q[beat_read]));
+      slot = read_slot_q[beat_read] + sgl_slot_t'(index);
       bank = slot[0];
-      desc = sgl_desc_t'(b1_data_q[lane*DESC_W+:DESC_W]);
-      desc.seg_end = read_seg_end_q[b1_read_q] && (index == $signed((NUM_W + 2)'(b2_num) - 1'b1));
-      desc.in_last = read_in_last_q[b1_read_q];
+      desc = sgl_desc_t'(beat_data[lane*DESC_W+:DESC_W]);
+      desc.seg_end = read_seg_end_q[beat_read] && (index == $signed((NUM_W + 2)'(b2_num) - 1'b1));
+      desc.in_last = read_in_last_q[beat_read];
       bank_waddr[bank] = {b2_ctx, slot[SGL_WIN_W-1:1]};
       bank_wdata[bank] = desc;
-      if (b1_valid_q && index >= 0 && index < $signed((NUM_W + 2)'(b2_num))) begin
+      if (beat_valid && index >= 0 && index < $signed((NUM_W + 2)'(b2_num))) begin
         bank_we[bank] = 1'b1;
-        if (desc.seg_end && !desc.in_last && b1_read_q == chain_read_q) begin
+        if (desc.seg_end && !desc.in_last && beat_read == chain_read_q) begin
           chain_hit  = 1'b1;
           chain_word = desc;
         end
@@ -427,38 +413,23 @@ module tn_prp_sgl
     if (chain_hit) begin
       chain_desc_q <= chain_word;
     end
-    if (b2_done && b1_read_q == chain_read_q) begin
+    if (b2_done && beat_read == chain_read_q) begin
       chain_bad_q <= b2_bad;
     end
   end
 
-  // Read table updates
+  // A read is bad once any of its beats is
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_valid_q <= '0;
-      read_bad_q   <= '0;
-      for (int unsigned i = 0; i < SGL_READS; i++) begin
-        read_beat_q[i] <= '0;
-      end
+      read_bad_q <= '0;
     end else if (clr_i) begin
-      read_valid_q <= '0;
-      read_bad_q   <= '0;
-      for (int unsigned i = 0; i < SGL_READS; i++) begin
-        read_beat_q[i] <= '0;
-      end
+      read_bad_q <= '0;
     end else begin
       if (read_issue) begin
-        read_valid_q[issue_read_q] <= 1'b1;
-        read_bad_q[issue_read_q]   <= 1'b0;
+        read_bad_q[issue_read_q] <= 1'b0;
       end
-      if (b1_valid_q && b1_bad_q) begin
-        read_bad_q[b1_read_q] <= 1'b1;
-      end
-      if (b2_done) begin
-        read_valid_q[b1_read_q] <= 1'b0;
-      end
-      if (hrdb_valid_i) begin
-        read_beat_q[beat_read] <= hrdb_i.last ? 4'd0 : read_beat_q[beat_read] + 1'b1;
+      if (beat_valid && beat_bad) begin
+        read_bad_q[beat_read] <= 1'b1;
       end
     end
   end
@@ -489,9 +460,9 @@ module tn_prp_sgl
 
     // A read's descriptors show up together, at fault if any beat failed
     if (b2_done) begin
-      valid_d[b2_ctx] = valid_q[b2_ctx] | read_mask_q[b1_read_q];
+      valid_d[b2_ctx] = valid_q[b2_ctx] | read_mask_q[beat_read];
       if (b2_bad) begin
-        fault_d[b2_ctx] = fault_q[b2_ctx] | read_mask_q[b1_read_q];
+        fault_d[b2_ctx] = fault_q[b2_ctx] | read_mask_q[beat_read];
       end
     end
 
@@ -570,8 +541,8 @@ module tn_prp_sgl
   // Status
   // ------------------------------------------------------------------
   assign walk_o = w;
-  assign busy_o = walk_busy || b1_valid_q;
-  assign idle_o = (read_valid_q == '0) && !b1_valid_q;
+  assign busy_o = walk_busy || beat_valid;
+  assign idle_o = (read_valid == '0) && !beat_valid;
 
   // ------------------------------------------------------------------
   // Checks
@@ -585,9 +556,8 @@ module tn_prp_sgl
                   clk_i, rst_ni)
   `TN_ASSERT_IMPL(WindowInRange, walk_state_q != W_IDLE, run_room <= sgl_pos_t'(SGL_WIN), clk_i,
                   rst_ni)
-  `TN_ASSERT_IMPL(BeatHasRead, hrdb_valid_i, read_valid_q[beat_read], clk_i, rst_ni)
   `TN_ASSERT_IMPL(OneWalkerIssues, hrd_valid_o, !list_issue_i, clk_i, rst_ni)
-  `TN_ASSERT_IMPL(FilledSlotIsFree, b2_done, (valid_q[b2_ctx] & read_mask_q[b1_read_q]) == '0,
+  `TN_ASSERT_IMPL(FilledSlotIsFree, b2_done, (valid_q[b2_ctx] & read_mask_q[beat_read]) == '0,
                   clk_i, rst_ni)
   `TN_ASSERT_IMPL(ReleasedNotReading, release_i, !ctx_reading_o[h], clk_i, rst_ni)
   `TN_ASSERT_IMPL(EmitterReadsFilledSlot, emit_re_i, valid_q[h][emit_rslot_i], clk_i, rst_ni)

@@ -134,11 +134,14 @@ segment read obeys these rules:
 
 * It is at most 512 bytes, starts on a descriptor, and never crosses a
   512-byte boundary or the end of its segment.
+* A read that stops short of the end of its segment ends on a 32-byte beat
+  boundary, so every descriptor its beats carry is one it asked for, and the
+  next read starts where it ended.
 * It never asks for a descriptor more than 31 past the oldest one the
   emitter still needs, so every beat has room and ``hrdb_ready_o`` stays
   high.
 * When it is held back by the window, it waits until it can fetch 8
-  descriptors or reach the end of the segment.
+  descriptors or reach the end of the segment or of its 512-byte block.
 
 When a read holds the last descriptor of a segment that a Segment
 descriptor named, the walker waits for that read. If the descriptor is a

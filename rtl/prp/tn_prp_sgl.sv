@@ -60,7 +60,7 @@ module tn_prp_sgl
     W_CHAIN
   } walk_e;
 
-  // A Segment or Last Segment descriptor that passes checks 1 to 3
+  // A Segment or Last Segment descriptor that we can follow
   function automatic logic names_segment(sgl_desc_t d);
     logic known;
     known = sgl_known(d.kind, d.subtype);

@@ -54,7 +54,7 @@ module tn_prp_sgl_emit
     S_FINAL
   } emit_e;
 
-  // Checks of one needed descriptor, in the order of the specification. A
+  // Checks of one needed descriptor, the first failure giving the status. A
   // data block of length 0 that ends the list leaves the transfer short.
   function automatic status_t check(sgl_desc_t d, logic fault);
     if (fault) begin

@@ -86,6 +86,7 @@ struct SglSegment {
   uint64_t start, end;
   uint64_t pointer;  // key of the descriptor that names it
   uint64_t next_read;
+  uint64_t last_read = 0;  // start of the latest read, 0 before the first
 };
 
 struct Seg {
@@ -846,8 +847,9 @@ struct Bench {
     h.segment = g.start;
     auto addr = (unsigned long long)h.addr;
     CHECK(run, (h.addr & 15) == 0, "segment read at %llx is not on a descriptor boundary", addr);
-    CHECK(run, h.addr == g.next_read, "segment read at %llx, expected the next one at %llx (segment %llx to %llx)",
-          addr, (unsigned long long)g.next_read, (unsigned long long)g.start, (unsigned long long)g.end);
+    bool in_order = h.addr == g.next_read || (g.last_read && h.addr + 16 == g.next_read && h.addr > g.last_read);
+    CHECK(run, in_order, "segment read at %llx, expected the next one at %llx (segment %llx to %llx)", addr,
+          (unsigned long long)g.next_read, (unsigned long long)g.start, (unsigned long long)g.end);
     CHECK(run, end <= ((g.end + 31) & ~31ull), "segment read at %llx, %u beats, runs past the segment end %llx",
           addr, h.len + 1, (unsigned long long)g.end);
     CHECK(run, (h.addr >> 9) == ((end - 1) >> 9), "segment read at %llx, %u beats, crosses a 512-byte boundary",
@@ -858,9 +860,11 @@ struct Bench {
     CHECK(run, !r.done, "segment read at %llx for request %d after its final record", addr, r.id);
     if (g.pointer != SGL1_KEY && r.fault.count(g.pointer)) faulty_pointer_reads++;
     g.next_read = end;
+    g.last_read = h.addr;
     r.reads_out++;
 
-    // Every descriptor a failed read carries is at fault, whichever beat fails
+    // Every descriptor a failed read carries is at fault, whichever beat fails. That
+    // includes one in the last beat that the walker reads again in its next read.
     if (read_error_percent && run.chance(read_error_percent)) {
       h.bad_beat = int(run.range(0, h.len));
       h.resp = int(run.range(1, 3));
@@ -1000,7 +1004,7 @@ struct Bench {
                                [](const Piece& p, uint64_t x) { return p.t + p.len <= x; });
     for (; it != pieces.end() && it->t < to; ++it) {
       uint64_t lo = std::max(from, it->t), hi = std::min(to, it->t + it->len);
-      merge(want, it->addr + (lo - it->t), hi - lo);
+      if (hi > lo) merge(want, it->addr + (lo - it->t), hi - lo);
     }
     for (const Seg& g : r.chunk_ranges) merge(got, g.addr, g.len);
     size_t n = std::max(want.size(), got.size());
@@ -1281,8 +1285,21 @@ static void test_transfer_offset(Bench& b) {
   b.run_all();
 }
 
-static void test_clear(Bench& b) {
-  for (int i = 0; i < 6; i++) b.add_request(dword_offset(b.run), 0, uint32_t(b.run.range(20, 200) * 4096));
+// Adds a request of lo to hi pages of data
+using AddPages = std::function<void(Bench&, uint64_t lo, uint64_t hi)>;
+
+static void add_prp_pages(Bench& b, uint64_t lo, uint64_t hi) {
+  b.add_request(dword_offset(b.run), 0, uint32_t(b.run.range(lo, hi) * 4096));
+}
+
+static void add_sgl_pages(Bench& b, uint64_t lo, uint64_t hi) {
+  SglShape shape;
+  shape.segments = int(b.run.range(0, 2));
+  b.add_sgl(uint32_t(b.run.range(lo, hi) * 4096), shape);
+}
+
+static void test_clear(Bench& b, const AddPages& add) {
+  for (int i = 0; i < 6; i++) add(b, 20, 200);
   b.chunk_ready_percent = 0;
   for (int i = 0; i < 3000; i++) b.step();
 
@@ -1299,18 +1316,18 @@ static void test_clear(Bench& b) {
   for (int i = 0; i < 4; i++) b.step();
   CHECK(b.run, !b.dut->prpc_valid_o && !b.dut->hrd_valid_o, "valid raised after clear");
   b.chunk_ready_percent = 80;
-  for (int i = 0; i < 6; i++) b.add_request(dword_offset(b.run), 0, uint32_t(b.run.range(1, 100) * 4096));
+  for (int i = 0; i < 6; i++) add(b, 1, 100);
   b.run_all();
 }
 
 // rst_ni with requests open and list reads outstanding, then a request in the first cycle
 // after it. The host model drops its reads, as the peers reset too.
-static void test_hard_reset(Bench& b) {
+static void test_hard_reset(Bench& b, const AddPages& add) {
   b.min_latency = 100;
   b.max_latency = 300;
-  for (int i = 0; i < 4; i++) b.add_request(dword_offset(b.run), 0, uint32_t(b.run.range(20, 200) * 4096));
+  for (int i = 0; i < 4; i++) add(b, 20, 200);
   for (int i = 0; i < 5000 && (b.reads.empty() || b.total_records == 0); i++) b.step();
-  CHECK(b.run, !b.reads.empty(), "no list read outstanding at the reset");
+  CHECK(b.run, !b.reads.empty(), "no read outstanding at the reset");
   b.reset();
   b.reqs.clear();
   b.reads.clear();
@@ -1321,7 +1338,7 @@ static void test_hard_reset(Bench& b) {
   b.req_valid = false;
   b.beat_source = -1;
   b.req_valid_percent = 100;
-  for (int i = 0; i < 6; i++) b.add_request(dword_offset(b.run), 0, uint32_t(b.run.range(1, 100) * 4096));
+  for (int i = 0; i < 6; i++) add(b, 1, 100);
   b.run_all();
 }
 
@@ -1431,6 +1448,13 @@ static void test_sgl_data_block(Bench& b) {
     }
   }
   for (int i = 0; i < 30; i++) b.add_sgl(sgl_length(b.run), sgl_shape(0, 1, SIZES_MIXED, sgl_extra(b.run)));
+
+  // A block of the largest length, and one of length 0, which leaves the list short
+  Request& longest = b.add_sgl(4096, sgl_shape(0, 1, SIZES_MIXED));
+  longest.prp2 = (longest.prp2 & ~0xffffffffull) | 0xfffffffcull;
+  Request& empty = b.add_sgl(4096, sgl_shape(0, 1, SIZES_MIXED));
+  empty.prp2 &= ~0xffffffffull;
+  b.add_sgl(8192, sgl_shape(0, 1, SIZES_MIXED));
   b.run_all();
 }
 
@@ -1608,11 +1632,28 @@ static void test_sgl_burst(Bench& b) {
   for (int i = 0; i < 24; i++) {
     SglShape shape = sgl_shape(2, 64, i % 2 ? SIZES_SMALL : SIZES_MIXED);
     shape.full = b.run.chance(50);
-    b.add_sgl(sgl_length(b.run, 256 * 1024), shape);
+    b.add_sgl(uint32_t(b.run.range(16, 64) * 4096), shape);
   }
   b.run_all(5000000);
   b.run.note("%llu beats taken right after another", (unsigned long long)b.beat_runs);
   CHECK(b.run, b.beat_runs >= 1000, "only %llu beats came right after another", (unsigned long long)b.beat_runs);
+}
+
+// A consumer that takes few records while long segments of small blocks come back at once,
+// so the descriptor buffer fills and reads must wait for room rather than hold the data
+static void test_sgl_window(Bench& b) {
+  b.full_rate();
+  b.chunk_ready_percent = 3;
+  b.min_latency = 1;
+  b.max_latency = 8;
+  for (int i = 0; i < 12; i++) {
+    SglShape shape = sgl_shape(int(b.run.range(1, 2)), 300, SIZES_SMALL);
+    shape.contiguous = 0;
+    b.add_sgl(uint32_t(b.run.range(2, 8) * 4096), shape);
+  }
+  b.run_all(5000000);
+  b.run.note("%llu reads, most out at once %llu", (unsigned long long)b.total_reads,
+             (unsigned long long)b.max_reads_out);
 }
 
 // 512-byte requests whose SGL1 is one data block, every ready high. The top level must
@@ -1647,8 +1688,8 @@ int main(int argc, char** argv) {
       {"prefetch", test_prefetch},
       {"back_to_back", test_back_to_back},
       {"transfer_offset", test_transfer_offset},
-      {"hard_reset", test_hard_reset},
-      {"clear", test_clear},
+      {"hard_reset", [](Bench& b) { test_hard_reset(b, add_prp_pages); }},
+      {"clear", [](Bench& b) { test_clear(b, add_prp_pages); }},
       {"read_stop", test_read_stop},
       {"read_stop_gated", [](Bench& b) { b.gate = true; test_read_stop(b); }},
       {"random", [](Bench& b) { test_random(b, 60); }},
@@ -1666,6 +1707,9 @@ int main(int argc, char** argv) {
       {"sgl_random_gated", [](Bench& b) { b.gate = true; test_sgl_random(b, 40); }},
       {"sgl_burst", test_sgl_burst},
       {"sgl_pacing", test_sgl_pacing},
+      {"sgl_window", test_sgl_window},
+      {"sgl_clear", [](Bench& b) { test_clear(b, add_sgl_pages); }},
+      {"sgl_hard_reset", [](Bench& b) { test_hard_reset(b, add_sgl_pages); }},
   };
   auto test = tests.find(run.test);
   if (test == tests.end())

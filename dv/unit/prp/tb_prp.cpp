@@ -1326,7 +1326,12 @@ static void test_hard_reset(Bench& b, const AddPages& add) {
   b.min_latency = 100;
   b.max_latency = 300;
   for (int i = 0; i < 4; i++) add(b, 20, 200);
-  for (int i = 0; i < 5000 && (b.reads.empty() || b.total_records == 0); i++) b.step();
+
+  // An SGL1 data block needs no read, so more requests follow until one has a read out
+  for (int i = 0; i < 5000 && (b.reads.empty() || b.total_records == 0); i++) {
+    if (b.head == b.reqs.size()) add(b, 20, 200);
+    b.step();
+  }
   CHECK(b.run, !b.reads.empty(), "no read outstanding at the reset");
   b.reset();
   b.reqs.clear();

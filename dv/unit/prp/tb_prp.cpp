@@ -155,6 +155,7 @@ struct SglShape {
   int sizes = SIZES_MIXED;
   int contiguous = 30;  // percent of data blocks that start where the previous one ends
   uint64_t extra = 0;   // bytes described past the transfer
+  int junk = 0;         // descriptors of any type after the data, ended by one data block
   bool short_list = false;
 };
 
@@ -473,6 +474,11 @@ struct Bench {
         seg.push_back(Desc());
       }
       segments.push_back(seg);
+    }
+    for (int i = 0; i < shape.junk; i++) {
+      Desc d = Desc::from(run.rand(), run.rand());
+      if (i + 1 == shape.junk) d.type = d.sub = 0;
+      segments.back().push_back(d);
     }
     std::vector<uint64_t> at;
     std::vector<unsigned> named;  // type of the pointer naming each segment
@@ -1644,6 +1650,18 @@ static void test_sgl_burst(Bench& b) {
   CHECK(b.run, b.beat_runs >= 1000, "only %llu beats came right after another", (unsigned long long)b.beat_runs);
 }
 
+// Lists far longer than the transfer, ending in descriptors of every type that are never
+// needed, so none of them may be checked
+static void test_sgl_long_list(Bench& b) {
+  for (int i = 0; i < 24; i++) {
+    SglShape shape = sgl_shape(int(b.run.range(1, 2)), int(b.run.range(2, 30)), SIZES_MIXED, sgl_extra(b.run));
+    shape.junk = int(b.run.range(1, 2000));
+    b.add_sgl(sgl_length(b.run, 256 * 1024), shape);
+  }
+  b.run_all(5000000);
+  b.run.note("%llu reads, %llu records", (unsigned long long)b.total_reads, (unsigned long long)b.total_records);
+}
+
 // A consumer that takes few records while long segments of small blocks come back at once,
 // so the descriptor buffer fills and reads must wait for room rather than hold the data
 static void test_sgl_window(Bench& b) {
@@ -1713,6 +1731,7 @@ int main(int argc, char** argv) {
       {"sgl_burst", test_sgl_burst},
       {"sgl_pacing", test_sgl_pacing},
       {"sgl_window", test_sgl_window},
+      {"sgl_long_list", test_sgl_long_list},
       {"sgl_clear", [](Bench& b) { test_clear(b, add_sgl_pages); }},
       {"sgl_hard_reset", [](Bench& b) { test_hard_reset(b, add_sgl_pages); }},
   };

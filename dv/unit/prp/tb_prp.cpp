@@ -1001,8 +1001,8 @@ struct Bench {
       list.push_back({addr, uint32_t(len)});
   }
 
-  // Host ranges of the records of the current chunk against those the SGL gives for its
-  // transfer bytes from to to, both merged where contiguous, since the split is the design's
+  // Host ranges of the current chunk's records against those the SGL gives for transfer
+  // offsets [from, to), both merged where contiguous, since the split is the design's choice
   void compare_ranges(const Request& r, uint64_t from, uint64_t to) {
     std::vector<Seg> want, got;
     const auto& pieces = r.outcome.pieces;

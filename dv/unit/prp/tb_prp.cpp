@@ -156,6 +156,7 @@ struct SglShape {
   int contiguous = 30;  // percent of data blocks that start where the previous one ends
   uint64_t extra = 0;   // bytes described past the transfer
   int junk = 0;         // descriptors of any type after the data, ended by one data block
+  bool packed = false;  // each segment starts right after the one before it
   bool short_list = false;
 };
 
@@ -482,8 +483,12 @@ struct Bench {
     }
     std::vector<uint64_t> at;
     std::vector<unsigned> named;  // type of the pointer naming each segment
+    size_t total = 0;
+    for (const auto& seg : segments) total += seg.size();
+    uint64_t packed_at = shape.packed ? new_region(total * 16) : 0;
     for (size_t k = 0; k < segments.size(); k++) {
-      at.push_back(new_region(segments[k].size() * 16));
+      at.push_back(shape.packed ? packed_at : new_region(segments[k].size() * 16));
+      packed_at += segments[k].size() * 16;
       bool final_segment = k + 1 == segments.size();
       named.push_back(final_segment && run.chance(80) ? SGL_LAST : SGL_SEGMENT);
     }
@@ -1487,10 +1492,14 @@ static void test_sgl_chain(Bench& b) {
   b.add_sgl(uint32_t(MAX_XFER), driver);
   b.add_sgl(128 * 1024, driver);
 
-  // Segments of one to a few descriptors, some holding only the pointer to the next
+  // Segments of one to a few descriptors, some holding only the pointer to the next, and
+  // some placed back to back, so a read that runs on into the next segment is caught
   for (int per_segment : {1, 2, 3, 8, 40}) {
-    for (int i = 0; i < 6; i++)
-      b.add_sgl(sgl_length(b.run, 512 * 1024), sgl_shape(2, per_segment + 1, SIZES_MIXED, sgl_extra(b.run)));
+    for (int i = 0; i < 6; i++) {
+      SglShape shape = sgl_shape(2, per_segment + 1, SIZES_MIXED, sgl_extra(b.run));
+      shape.packed = i % 2 == 1;
+      b.add_sgl(sgl_length(b.run, 512 * 1024), shape);
+    }
   }
   b.run_all(5000000);
 }
@@ -1626,6 +1635,7 @@ static void test_sgl_random(Bench& b, int count) {
     int sizes = b.run.chance(20) ? SIZES_SMALL : SIZES_MIXED;
     SglShape shape = sgl_shape(int(b.run.range(0, 2)), int(b.run.range(2, 64)), sizes, sgl_extra(b.run));
     shape.short_list = b.run.chance(3);
+    shape.packed = b.run.chance(20);
     Request& r = b.add_sgl(sgl_length(b.run, sizes == SIZES_SMALL ? 64 * 1024 : MAX_XFER), shape);
     if (b.run.chance(15)) b.plant(r, kinds[b.run.rand() % 4], !b.run.chance(25));
   }

@@ -257,7 +257,6 @@ violation at a port. The results above are those of release 1.0.
 
 | issue | reason |
 | --- | --- |
-| tn_prp reads SGL1 as PRP1 and PRP2, so its SGL unit tests (`prp/sgl_*`, `make -C dv/unit test`) fail. | The SGL walker is not in tn_prp yet. The tests stay in the unit suite, listed in its known issues. |
 | The gate-level top-level test (`make gl_test`) starts every flop without reset and every RAM macro at 0 (or 1), not unknown. | With those flops unknown, the synthesized cone of the DMA read planner's offset turns unknown at its first load although the RTL selects a known value. With the macros unknown, the load of the admin CQ reads an unwritten table entry, and the synthesized cone of the new phase bit, which the RTL sets to 1 whatever was read, turns unknown and reaches the CQE. The test passes from 0 and from 1 alike (Synthesis and layout, Gate-level top-level test). The reset from unknown state is checked by `gl_reset_check`. |
 | In tn_irq_coal and tn_cmd_mbox, control state is still computed from storage without a reset, behind a select. Some inputs of tn_sqf (the reserve reply of tn_qtab, the read beats of tn_hif, the tag releases of tn_cq) also come from storage without a reset in those units. | `gl_reset_check` finds every control output and every flop with reset known after reset on this release's netlist, but another synthesis may merge a select into the logic behind it. tn_sqf now resets every field of its own storage that reaches its control state (404 more reset flops). Synthesis and layout (Control state from unwritten storage) lists each case. |
 | A queued MSI-X message dropped because its vector was masked, followed by a CQE on the same vector after the unmask, can give one extra message for that vector. | The drop sets the PBA bit and the release after the unmask sends one message as well as the new CQE's. A message is never lost, and the host finds the CQ entries either way. |

@@ -550,3 +550,76 @@ the row says otherwise.
        tn_irq netlist from ``synth-irq`` is byte-identical before and after.
      - ``qchan_wake_latency`` with forced faults in a scratch copy,
        ``review_flr_wake`` (the MSI-X case)
+
+SGL data pointers
+-----------------
+
+The SGL addition was reviewed before its design work from the requirements,
+the whole plan and the released design pages, and the plan was fixed for
+each case below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 10 30 14
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-15
+     - Two 128 KiB reads of nine data blocks per chunk fill a small piece
+       pool. The next read chunk's descriptor goes out after its first
+       piece, the back end answers that slot first, and its move waits at
+       the head of the in-order move queue for a piece that can never enter.
+       A chunk of 1,024 four-byte blocks could never fit at all.
+     - hang
+     - A read chunk's descriptor goes to the back end only after tn_dma has
+       taken its last piece. The pool holds 512 pieces, one worst chunk.
+     - ``sgl_review_tiny_blocks`` (a chunk of 1,024 four-byte blocks among
+       128 KiB reads, back end out of order), unit ``dma/tiny_pieces``,
+       ``dma/pool_full``
+   * - DR-16
+     - An 8 KiB read has a first segment of a 2 KiB and a 1 KiB data block
+       and a Segment descriptor. The first piece is dispatched, then the
+       next segment's read returns poisoned. The error record ends the
+       request and tn_dma waits for ever for the chunk's last piece, which
+       stops every move. A late malformed descriptor or the Internal Error
+       record of an abrupt shutdown do the same.
+     - hang, lost completion
+     - tn_cmd sends a closing piece (no segments, the error status) and
+       tn_dma ends the chunk with one event of that status.
+     - ``sgl_review_late_poison_read`` and ``_write``,
+       ``sgl_review_late_bad_desc_read`` and ``_write``,
+       ``sgl_review_late_abrupt_read`` and ``_write``, unit
+       ``dma/closing``, formal ``cmd_piece_cover``
+   * - DR-17
+     - A 4 KiB read of four 1 KiB blocks has pieces in the pool, and the
+       back end answers with a media error, so no move walks the slot and
+       its pieces are never freed. After a few hundred such errors, or
+       cancelled chunks after an Abort, the pool is empty for good.
+     - hang, corruption
+     - Every read slot released without a move gets a drop, which frees its
+       pieces, and tn_cmd frees the slot only after tn_dma reports the drop.
+     - ``sgl_review_pool_media`` (failed chunks holding 2,400 pool pieces in
+       all), ``sgl_review_pool_abort``, unit ``dma/drops``, formal
+       ``dma_pool_once`` (every pool entry freed exactly once, bounded)
+   * - DR-18
+     - A controller reset under load with the pool full and a piece shown
+       on dmac. Dispatch stops, no pool entry frees and the piece is never
+       taken, so tn_cmd never goes idle, CSTS.RDY never falls and FLR is
+       never answered.
+     - hang at reset
+     - While moves are stopped tn_dma takes every c2h piece and drops it,
+       and the controller clear empties the pool.
+     - ``sgl_review_reset_pool_full``, ``sgl_review_flr_pool_full``, unit
+       ``dma/stop_pieces``, ``dma/clear_full_pool``
+   * - DR-19
+     - A 512-byte segment read returns 16 beats back to back, each with two
+       descriptors, into one 128-bit RAM with one write port. Half the
+       descriptors are lost and the mover gets wrong host addresses.
+     - corruption
+     - The descriptor buffer is two banks split by descriptor parity, so a
+       beat writes both of its descriptors in one cycle.
+     - ``sgl_review_segment_beats`` (every descriptor's data checked), unit
+       ``prp/sgl_burst``

@@ -17,6 +17,7 @@ constexpr uint64_t SQ_REGION = 0x0000100000000000ull;
 constexpr uint64_t CQ_REGION = 0x0000200000000000ull;
 constexpr uint64_t DATA_REGION = 0x0000300000000000ull;
 constexpr uint64_t LIST_REGION = 0x0000400000000000ull;
+constexpr uint64_t SGL_REGION = 0x0000500000000000ull;
 constexpr uint64_t REGION_SIZE = 0x0000100000000000ull;
 constexpr uint64_t MSIX_BASE = 0xfee00000ull;
 // A test may move a vector's Message Address to MSIX_BASE + 0x1000 k + 4v,
@@ -82,6 +83,42 @@ struct PrpOpts {
   unsigned list_offset = 0;  // offset of the first list entry in its page
   bool contiguous = false;   // data pages back to back
   bool bad_list_entry = false;
+};
+
+// SGL layout choices for one command. Data blocks are drawn in dwords from
+// min_block to max_block bytes until they cover the transfer and extra_bytes
+// more. A fault spoils one needed descriptor, in SGL1, in the first segment
+// or in a later one.
+enum class SglFault {
+  NONE,
+  TYPE,          // type not 0h, 2h or 3h
+  SUBTYPE,       // subtype not 0h
+  NOT_LAST,      // Segment descriptor inside a segment
+  SEG_ZERO,      // Segment descriptor of length 0
+  SEG_LENGTH,    // Segment descriptor length not a multiple of 16
+  SEG_ADDRESS,   // Segment descriptor address not a multiple of 16
+  SEG_IN_LAST,   // Segment descriptor at the end of the last segment
+  DATA_ADDRESS,  // data block address not a multiple of 4
+  DATA_LENGTH,   // data block length not a multiple of 4
+  SHORT,         // the list ends before the transfer does
+  POISON,        // segment read poisoned, UR or CA
+  UR,
+  CA
+};
+enum class SglAt { SGL1, FIRST, LATE };
+
+struct SglOpts {
+  enum Layout { BLOCK, SEGMENT, CHAIN } layout = SEGMENT;
+  unsigned psdt = 1;
+  unsigned chain_every = 256;  // descriptors per segment, the last naming the next
+  size_t min_block = 4096, max_block = 4096;
+  bool any_address = true;      // data blocks at any dword, segments at any 16 bytes
+  double zero_blocks = 0.0;     // share of data blocks of length 0
+  size_t extra_bytes = 0;       // described beyond the transfer
+  unsigned garbage = 0;         // random descriptors after the last data block
+  bool last_as_segment = false;  // the final segment named by a Segment descriptor
+  SglFault fault = SglFault::NONE;
+  SglAt at = SglAt::FIRST;
 };
 
 struct HostSq {
@@ -238,12 +275,14 @@ class Env {
     for (auto& m : msix_masked) m = true;
     for (unsigned v = 0; v < NUM_QUEUES; v++) msix_data[v] = 0x1000 + v;
     ref.media_err = &be.media_err;
+    ref.host_mem = &host.mem;
     be.slot_base = SLOT_BASE;
     host.is_data_addr = [](uint64_t a) { return a >= DATA_REGION && a < DATA_REGION + REGION_SIZE; };
     rules.data_write = host.is_data_addr;
     rules.read_client = [](uint64_t a) {
       if (a >= SQ_REGION && a < SQ_REGION + REGION_SIZE) return (int)RC_SQF;
       if (a >= LIST_REGION && a < LIST_REGION + REGION_SIZE) return (int)RC_PRP;
+      if (a >= SGL_REGION && a < SGL_REGION + REGION_SIZE) return (int)RC_PRP;
       return (int)RC_DMA;
     };
     rules.slot_base = SLOT_BASE;
@@ -633,24 +672,282 @@ class Env {
     c.dw[9] = (uint32_t)(prp2 >> 32);
   }
 
+  // Contiguous pages of a region, all free
+  uint64_t alloc_run(uint64_t region, size_t npages) {
+    for (;;) {
+      uint64_t first = alloc_page(region);
+      bool free = true;
+      for (size_t i = 1; i < npages; i++) free &= !used_pages_.count(first + 4096 * i);
+      if (!free) {
+        free_page(first);
+        continue;
+      }
+      for (size_t i = 1; i < npages; i++) used_pages_.insert(first + 4096 * i);
+      return first;
+    }
+  }
+
+  // Data blocks, segments and SGL1 for a transfer
+  void build_sgl(Cmd& c, size_t len, const SglOpts& o) {
+    struct Desc {
+      uint64_t addr;
+      uint32_t len;
+      unsigned id;
+    };
+    using F = SglFault;
+    auto one_of = [](std::initializer_list<unsigned> v) { return *(v.begin() + urand(0, v.size() - 1)); };
+    c.len = len;
+    c.sgl = true;
+    c.pages.clear();
+    c.list_pages.clear();
+    c.pieces.clear();
+    c.dw[0] = (c.dw[0] & ~0xc000u) | (o.psdt & 3) << 14;
+    bool whole = o.fault == F::SHORT || o.fault == F::SEG_IN_LAST;
+    size_t extra = whole ? 0 : o.extra_bytes;
+    unsigned garbage = whole ? 0 : o.garbage;
+
+    // Block sizes
+    std::vector<size_t> sizes;
+    size_t target = len + extra, total = 0;
+    if (o.layout == SglOpts::BLOCK) {
+      sizes.push_back(target);
+      total = target;
+    }
+    while (total < target) {
+      size_t n = chance(o.zero_blocks) ? 0 : 4 * urand(o.min_block / 4, o.max_block / 4);
+      n = std::min(n, target - total);
+      sizes.push_back(n);
+      total += n;
+    }
+    if (whole)
+      while (!sizes.back()) sizes.pop_back();
+    if (o.fault == F::SHORT) {
+      size_t& last = sizes.back();
+      last -= 4 * urand(1, last / 4);
+    }
+
+    // Data blocks in host memory, some packed behind the one before
+    std::vector<Desc> list;
+    uint64_t run_at = 0, run_end = 0;
+    size_t at = 0;
+    for (size_t n : sizes) {
+      uint64_t a;
+      size_t gap = o.any_address ? 4 * urand(0, 8) : 0;
+      if (run_at && run_at + gap + n <= run_end && chance(0.3)) {
+        a = run_at + gap;
+      } else {
+        unsigned offset = o.any_address ? 4 * urand(0, 1023) : 0;
+        size_t npages = (offset + n + 4095) / 4096;
+        if (!npages) npages = 1;
+        uint64_t first = alloc_run(DATA_REGION, npages);
+        for (size_t i = 0; i < npages; i++) c.pages.push_back(first + 4096 * i);
+        a = first + offset;
+        run_end = first + 4096 * npages;
+      }
+      run_at = a + n;
+      if (at < len && n) c.pieces.push_back({a, std::min(n, len - at), at});
+      list.push_back({a, (uint32_t)n, SGL_DATA << 4});
+      at += n;
+    }
+    for (unsigned g = 0; g < garbage; g++) {
+      unsigned id = (unsigned)urand(0, 255);
+      if (g + 1 == garbage && ((id >> 4) == SGL_SEGMENT || (id >> 4) == SGL_LAST)) id = 0x10 | (id & 15);
+      list.push_back({urand(0, ~0ull), (uint32_t)urand(0, ~0u), id});
+    }
+
+    // Segments of at most chain_every descriptors, each but the last ending
+    // in a pointer to the next
+    std::vector<std::vector<Desc>> segs;
+    Desc sgl1;
+    if (o.layout == SglOpts::BLOCK && list.size() == 1) {
+      sgl1 = list[0];
+    } else {
+      unsigned per = o.layout == SglOpts::CHAIN ? std::max(2u, o.chain_every) : ~0u;
+      size_t k = 0;
+      while (k < list.size()) {
+        size_t left = list.size() - k;
+        size_t take = left <= per ? left : per - 1;
+        segs.emplace_back(list.begin() + k, list.begin() + k + take);
+        k += take;
+      }
+      sgl1 = {0, 0, SGL_SEGMENT << 4};
+    }
+    std::vector<uint64_t> seg_addr(segs.size());
+    for (size_t s_ = 0; s_ + 1 < segs.size(); s_++) segs[s_].push_back({0, 0, 0});
+    for (size_t s_ = 0; s_ < segs.size(); s_++) {
+      uint64_t bytes = 16 * segs[s_].size();
+      unsigned offset = o.any_address ? 16 * urand(0, 255) : 0;
+      size_t npages = (offset + bytes + 4095) / 4096;
+      uint64_t first = alloc_run(SGL_REGION, npages);
+      for (size_t i = 0; i < npages; i++) c.list_pages.push_back(first + 4096 * i);
+      seg_addr[s_] = first + offset;
+    }
+    for (size_t s_ = 0; s_ + 1 < segs.size(); s_++) {
+      bool final_next = s_ + 2 == segs.size();
+      segs[s_].back() = {seg_addr[s_ + 1], (uint32_t)(16 * segs[s_ + 1].size()),
+                         (final_next && !o.last_as_segment ? SGL_LAST : SGL_SEGMENT) << 4};
+    }
+    if (!segs.empty())
+      sgl1 = {seg_addr[0], (uint32_t)(16 * segs[0].size()),
+              (segs.size() == 1 && !o.last_as_segment ? SGL_LAST : SGL_SEGMENT) << 4};
+
+    // Transfer bytes before each descriptor, and where a fault may go
+    std::vector<std::vector<size_t>> before(segs.size());
+    size_t sum = 0;
+    for (size_t s_ = 0; s_ < segs.size(); s_++)
+      for (const Desc& d : segs[s_]) {
+        before[s_].push_back(sum);
+        if ((d.id >> 4) == SGL_DATA) sum += d.len;
+      }
+    auto needed_in = [&](size_t s_, bool data, bool not_last) {
+      std::vector<size_t> v;
+      for (size_t p = 0; p < segs[s_].size(); p++) {
+        bool is_data = (segs[s_][p].id >> 4) == SGL_DATA;
+        if (before[s_][p] < len && is_data == data && (!not_last || p + 1 < segs[s_].size())) v.push_back(p);
+      }
+      return v;
+    };
+    // Segment the fault goes in: the first, or the last one holding a
+    // needed descriptor of the kind
+    auto pick_segment = [&](bool data, bool not_last) -> int {
+      if (segs.empty()) return -1;
+      if (o.at == SglAt::FIRST) return needed_in(0, data, not_last).empty() ? -1 : 0;
+      for (size_t s_ = segs.size(); s_-- > 1;)
+        if (!needed_in(s_, data, not_last).empty()) return (int)s_;
+      return -1;
+    };
+    auto choose = [&](bool data, bool not_last) -> Desc* {
+      if (o.at == SglAt::SGL1) return (data == ((sgl1.id >> 4) == SGL_DATA)) ? &sgl1 : nullptr;
+      int s_ = pick_segment(data, not_last);
+      if (s_ < 0) return nullptr;
+      auto v = needed_in(s_, data, not_last);
+      return &segs[s_][v[urand(0, v.size() - 1)]];
+    };
+
+    unsigned intent = ST_OK;
+    Desc* d = nullptr;
+    switch (o.fault) {
+      case F::NONE:
+        break;
+      case F::TYPE:
+        d = choose(true, false);
+        if (!d) d = choose(false, false);
+        if (d) d->id = one_of({1u, 4u, 5u, 7u, 8u, 0xau, 0xfu}) << 4;
+        intent = ST_SGL_TYPE;
+        break;
+      case F::SUBTYPE:
+        d = choose(true, false);
+        if (!d) d = choose(false, false);
+        if (d) d->id = (d->id & 0xf0) | (unsigned)urand(1, 15);
+        intent = ST_SGL_TYPE;
+        break;
+      case F::NOT_LAST:
+        d = o.at == SglAt::SGL1 ? nullptr : choose(true, true);
+        if (d) *d = {seg_addr.back(), 16, (chance(0.5) ? SGL_SEGMENT : SGL_LAST) << 4};
+        intent = ST_SGL_COUNT;
+        break;
+      case F::SEG_ZERO:
+      case F::SEG_LENGTH:
+      case F::SEG_ADDRESS:
+        d = choose(false, false);
+        if (d && o.fault == F::SEG_ZERO) d->len = 0;
+        if (d && o.fault == F::SEG_LENGTH) d->len += 4 * urand(1, 3);
+        if (d && o.fault == F::SEG_ADDRESS) d->addr += 4 * urand(1, 3);
+        intent = ST_SGL_SEG_INVALID;
+        break;
+      case F::SEG_IN_LAST:
+        if (o.at != SglAt::SGL1 && !o.last_as_segment && (o.at == SglAt::FIRST) == (segs.size() == 1))
+          d = &segs.back().back();
+        if (d) *d = {seg_addr[0], 16, (chance(0.5) ? SGL_SEGMENT : SGL_LAST) << 4};
+        intent = ST_SGL_SEG_INVALID;
+        break;
+      case F::DATA_ADDRESS:
+      case F::DATA_LENGTH:
+        d = choose(true, false);
+        if (d && o.fault == F::DATA_ADDRESS) d->addr += one_of({1u, 2u, 3u});
+        if (d && o.fault == F::DATA_LENGTH) d->len = d->len >= 4 ? d->len - one_of({1u, 2u, 3u}) : d->len + one_of({1u, 2u, 3u});
+        intent = ST_SGL_LENGTH;
+        break;
+      case F::SHORT:
+        d = &sgl1;
+        intent = ST_SGL_LENGTH;
+        break;
+      case F::POISON:
+      case F::UR:
+      case F::CA: {
+        d = o.at == SglAt::SGL1 ? nullptr : choose(true, false);
+        if (!d) d = o.at == SglAt::SGL1 ? nullptr : choose(false, false);
+        if (d) {
+          size_t s_ = 0;
+          while (!(d >= segs[s_].data() && d < segs[s_].data() + segs[s_].size())) s_++;
+          uint64_t block = (seg_addr[s_] + 16 * (d - segs[s_].data())) & ~511ull;
+          host.bad_blocks[block] = o.fault == F::POISON ? HResp::POISON : o.fault == F::UR ? HResp::UR : HResp::CA;
+          ref.bad_blocks.insert(block);
+        }
+        intent = ST_DATA_XFER;
+        break;
+      }
+    }
+    if (o.fault != F::NONE && !d) fail("test bug: no place for SGL fault %d in this layout", (int)o.fault);
+    c.sgl_intent = (int)intent;
+
+    // Into host memory and the SQE
+    for (size_t s_ = 0; s_ < segs.size(); s_++)
+      for (size_t p = 0; p < segs[s_].size(); p++) {
+        uint64_t a = seg_addr[s_] + 16 * p;
+        const Desc& e = segs[s_][p];
+        host.mem.wr64(a, e.addr);
+        host.mem.wr32(a + 8, e.len);
+        host.mem.wr32(a + 12, (uint32_t)e.id << 24 | (uint32_t)urand(0, 0xffffff));
+      }
+    c.dw[6] = (uint32_t)sgl1.addr;
+    c.dw[7] = (uint32_t)(sgl1.addr >> 32);
+    c.dw[8] = sgl1.len;
+    c.dw[9] = (uint32_t)sgl1.id << 24 | (uint32_t)urand(0, 0xffffff);
+    c.index_pieces();
+  }
+
   // Read or write of nlb+1 blocks
   CmdP make_rw(bool write, unsigned nsid, uint64_t slba, unsigned nlb, PrpOpts o = {}) {
+    auto c = rw_cmd(write, nsid, slba, nlb);
+    build_prp(*c, c->len, o);
+    fill_host_data(*c);
+    return c;
+  }
+  CmdP make_rw(bool write, unsigned nsid, uint64_t slba, unsigned nlb, const SglOpts& o) {
+    auto c = rw_cmd(write, nsid, slba, nlb);
+    build_sgl(*c, c->len, o);
+    fill_host_data(*c);
+    return c;
+  }
+  CmdP rw_cmd(bool write, unsigned nsid, uint64_t slba, unsigned nlb) {
     auto c = new_cmd(write ? 0x01 : 0x02);
     c->dw[1] = nsid;
     c->dw[10] = (uint32_t)slba;
     c->dw[11] = (uint32_t)(slba >> 32);
     c->dw[12] = nlb;
     unsigned bs = (nsid >= 1 && nsid <= 32) ? ns[nsid - 1].bs() : 512;
-    size_t len = (size_t)(nlb + 1) * bs;
-    if (len > MAX_XFER + 4096) len = 4096;
+    c->len = (size_t)(nlb + 1) * bs;
+    if (c->len > MAX_XFER + 4096) c->len = 4096;
     c->c2h = !write;
-    build_prp(*c, len, o);
-    if (write) {
-      c->wdata.resize(len);
-      for (auto& b : c->wdata) b = urand(0, 255);
-      for (size_t i = 0; i < len; i++) host.mem.set(c->host_addr(i), c->wdata[i]);
-    }
     return c;
+  }
+  void fill_host_data(Cmd& c) {
+    if (c.c2h) return;
+    c.wdata.resize(c.len);
+    for (auto& b : c.wdata) b = urand(0, 255);
+    put_host_data(c);
+  }
+
+  // Write data at its host address. An SGL that ends early holds only part
+  // of it.
+  void put_host_data(const Cmd& c) {
+    if (!c.sgl) {
+      for (size_t i = 0; i < c.len; i++) host.mem.set(c.host_addr(i), c.wdata[i]);
+      return;
+    }
+    for (const SglPiece& p : c.pieces)
+      for (size_t i = 0; i < p.len; i++) host.mem.set(p.addr + i, c.wdata[p.at + i]);
   }
 
   CmdP make_flush(unsigned nsid) {
@@ -669,23 +966,35 @@ class Env {
 
   // Dataset Management with nr+1 ranges, each of one to 256 blocks
   CmdP make_dsm(unsigned nsid, unsigned nr, bool deallocate, PrpOpts o = {}) {
+    auto c = dsm_cmd(nsid, nr, deallocate);
+    build_prp(*c, 16 * (nr + 1), o);
+    fill_ranges(*c);
+    return c;
+  }
+  CmdP make_dsm(unsigned nsid, unsigned nr, bool deallocate, const SglOpts& o) {
+    auto c = dsm_cmd(nsid, nr, deallocate);
+    build_sgl(*c, 16 * (nr + 1), o);
+    fill_ranges(*c);
+    return c;
+  }
+  CmdP dsm_cmd(unsigned nsid, unsigned nr, bool deallocate) {
     auto c = new_cmd(0x09);
     c->dw[1] = nsid;
     c->dw[10] = nr;
     c->dw[11] = deallocate ? 4 : 0;
-    size_t len = 16 * (nr + 1);
-    build_prp(*c, len, o);
-    c->wdata.resize(len);
-    for (unsigned r = 0; r <= nr; r++) {
-      uint8_t* e = &c->wdata[16 * r];
+    return c;
+  }
+  void fill_ranges(Cmd& c) {
+    c.wdata.resize(c.len);
+    for (size_t r = 0; r < c.len / 16; r++) {
+      uint8_t* e = &c.wdata[16 * r];
       uint32_t attr = (uint32_t)urand(0, 0xffffffffu), blocks = (uint32_t)urand(1, 256);
       uint64_t slba = urand(0, 1u << 20);
       std::memcpy(e, &attr, 4);
       std::memcpy(e + 4, &blocks, 4);
       std::memcpy(e + 8, &slba, 8);
     }
-    for (size_t i = 0; i < len; i++) host.mem.set(c->host_addr(i), c->wdata[i]);
-    return c;
+    put_host_data(c);
   }
 
   // Place a command on an SQ and ring its doorbell unless held
@@ -1342,13 +1651,51 @@ class Env {
       TB_CHECK(page_owner_.count(r.addr & ~4095ull), "PRP list read %" PRIx64 " of no outstanding command", r.addr);
       return;
     }
+    if (r.addr >= SGL_REGION && r.addr < SGL_REGION + REGION_SIZE) {
+      check_segment_read(r);
+      return;
+    }
     if (r.addr >= DATA_REGION && r.addr < DATA_REGION + REGION_SIZE) {
       auto it = page_owner_.find(r.addr & ~4095ull);
       TB_CHECK(it != page_owner_.end() && !it->second->c2h, "host data read %" PRIx64 " of no outstanding write",
                r.addr);
+      if (it != page_owner_.end() && it->second->sgl) check_sgl_data_read(*it->second, r);
       return;
     }
     fail("host read %" PRIx64 " outside every region", r.addr);
+  }
+
+  // A segment read stays inside one segment that the walk reaches, starts
+  // on a descriptor and never crosses a 512-byte boundary
+  void check_segment_read(const HostRead& r) {
+    auto it = page_owner_.find(r.addr & ~4095ull);
+    if (it == page_owner_.end() || !it->second->sgl) {
+      fail("SGL segment read %" PRIx64 " of no outstanding command", r.addr);
+      return;
+    }
+    const Cmd& c = *it->second;
+    uint64_t end = (r.addr & ~31ull) + 32ull * (r.len + 1);
+    TB_CHECK((r.addr & 15) == 0, "SGL segment read %" PRIx64 " of CID %u not on a descriptor", r.addr, c.cid);
+    TB_CHECK((r.addr >> 9) == ((end - 1) >> 9), "SGL segment read %" PRIx64 " of %u beats crosses 512 bytes", r.addr,
+             r.len + 1);
+    bool inside = false;
+    for (const SglSegment& g : c.segments)
+      inside |= r.addr >= g.addr && r.addr < g.addr + g.len && end <= ((g.addr + g.len + 31) & ~31ull);
+    TB_CHECK(inside, "SGL segment read %" PRIx64 " of %u beats outside every segment the walk of CID %u reaches",
+             r.addr, r.len + 1, c.cid);
+  }
+
+  // A data read stays inside the needed part of one data block
+  void check_sgl_data_read(const Cmd& c, const HostRead& r) {
+    const SglPiece* p = c.sgl_piece(r.addr);
+    if (!p) {
+      fail("host data read %" PRIx64 " outside the needed data of CID %u", r.addr, c.cid);
+      return;
+    }
+    uint64_t end = (r.addr & ~31ull) + 32ull * (r.len + 1);
+    TB_CHECK(end <= ((p->addr + p->len + 31) & ~31ull),
+             "host data read %" PRIx64 " of %u beats runs past the needed part of its data block (CID %u, %zu bytes at %" PRIx64 ")",
+             r.addr, r.len + 1, c.cid, p->len, p->addr);
   }
 
   void on_host_rdone(const HostRead& r) {
@@ -1610,6 +1957,10 @@ class Env {
         }
         Cmd& c = *it->second;
         data_bytes_[&c]++;
+        if (c.sgl) {
+          if (!sgl_write_ok(c, a, v)) return;
+          continue;
+        }
         size_t k = std::find(c.pages.begin(), c.pages.end(), a & ~4095ull) - c.pages.begin();
         int64_t i = (int64_t)(k * 4096 + (a & 4095)) - c.offset;
         if (i < 0 || (size_t)i >= c.len) {
@@ -1625,6 +1976,26 @@ class Env {
       return;
     }
     fail("host write %" PRIx64 " outside every region", a0);
+  }
+
+  // A byte written for an SGL read lies in the needed part of a data block,
+  // before the chunk that needs a faulty descriptor, and holds the model's data
+  bool sgl_write_ok(const Cmd& c, uint64_t a, uint8_t v) {
+    int64_t i = c.sgl_index(a);
+    if (i < 0) {
+      fail("host data write %" PRIx64 " outside the needed data of CID %u", a, c.cid);
+      return false;
+    }
+    if (c.sgl_fault_at != SIZE_MAX && (size_t)i >= c.sgl_fault_at / 4096 * 4096) {
+      fail("CID %u byte %" PRId64 " written, in or past the chunk that needs the descriptor at fault (byte %zu)", c.cid,
+           i, c.sgl_fault_at);
+      return false;
+    }
+    if ((size_t)i < c.expect.size() && c.expect_known[i] && v != c.expect[i]) {
+      fail("CID %u byte %" PRId64 " written %02x, expected %02x", c.cid, i, v, c.expect[i]);
+      return false;
+    }
+    return true;
   }
 
   // Function mask or MSI-X Enable off in a cycle
@@ -1741,9 +2112,8 @@ class Env {
     c->sqhd = sqhd;
     c->completed = now;
     c->done = true;
-    if (!c->any_status)
-      TB_CHECK(c->status == c->exp_status, "SQ %u CID %u opcode %02x status %03x, expected %03x", sqid, cid,
-               c->opcode(), c->status, c->exp_status);
+    TB_CHECK(c->may_end(c->status), "SQ %u CID %u opcode %02x status %03x, expected %03x%s", sqid, cid, c->opcode(),
+             c->status, c->exp_status, c->alt_status.empty() ? "" : " or another the model allows");
     if (c->check_dw0) TB_CHECK(dw0 == c->exp_dw0, "SQ %u CID %u DW0 %08x, expected %08x", sqid, cid, dw0, c->exp_dw0);
     if (on_cqe_seen) on_cqe_seen(q, *c, aw_cycle);
     // A flush done before its descriptor was matched takes that descriptor
@@ -1792,7 +2162,7 @@ class Env {
         ++it;
       }
     }
-    if (sqid == 0 && c->opcode() != 0x01 && c->opcode() != 0x05) ref.mb.cqe();
+    if (sqid == 0 && c->opcode() != 0x01 && c->opcode() != 0x05 && !(c->dw[0] & 0xc000)) ref.mb.cqe();
     if (sqid == 0)
       ref.retire_admin(*c);
     else
@@ -1804,6 +2174,11 @@ class Env {
     for (uint64_t p : c->list_pages) {
       page_owner_.erase(p);
       free_page(p);
+      if (c->sgl)
+        for (uint64_t b = p; b < p + 4096; b += 512) {
+          host.bad_blocks.erase(b);
+          ref.bad_blocks.erase(b);
+        }
     }
     s.out.erase(cid);
     s.completed++;

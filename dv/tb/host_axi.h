@@ -100,6 +100,9 @@ class HostAxi {
   bool b_waits_aw = false;
   unsigned b_batch_wait = 2000;
   std::function<HResp(uint64_t addr)> inject;
+  // 512-byte blocks whose reads fail, ahead of inject. A read never crosses
+  // a 512-byte boundary, so its start address names its block.
+  std::map<uint64_t, HResp> bad_blocks;
   // Beat of a failed read that carries the fault, -1 for all of them
   std::function<int(const HostRead&)> inject_beat;
   // Write response for a finished write burst: 0 OKAY, 2 SLVERR, 3 DECERR
@@ -218,7 +221,8 @@ class HostAxi {
       r.writes_before = aw_count_;
       ar_log_.push_back({now, r.addr});
       if (ar_log_.size() > 256) ar_log_.pop_front();
-      r.resp = inject ? inject(r.addr) : HResp::OK;
+      auto bad = bad_blocks.find(r.addr & ~511ull);
+      r.resp = bad != bad_blocks.end() ? bad->second : inject ? inject(r.addr) : HResp::OK;
       if (r.resp != HResp::OK && inject_beat) r.fault_beat = inject_beat(r);
       auto& q = rq_[r.id];
       if (!q.empty() && q.back().due > r.due) r.due = q.back().due;

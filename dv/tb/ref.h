@@ -23,6 +23,10 @@ constexpr unsigned ST_DATA_XFER = 0x004;
 constexpr unsigned ST_INTERNAL = 0x006;
 constexpr unsigned ST_ABORT_REQ = 0x007;
 constexpr unsigned ST_INVALID_NS = 0x00b;
+constexpr unsigned ST_SGL_SEG_INVALID = 0x00d;
+constexpr unsigned ST_SGL_COUNT = 0x00e;
+constexpr unsigned ST_SGL_LENGTH = 0x00f;
+constexpr unsigned ST_SGL_TYPE = 0x011;
 constexpr unsigned ST_PRP_OFFSET = 0x013;
 constexpr unsigned ST_LBA_RANGE = 0x080;
 constexpr unsigned ST_CQ_INVALID = 0x100;
@@ -33,6 +37,23 @@ constexpr unsigned ST_MEDIA = 0x281;
 
 constexpr unsigned NUM_QUEUES = 129;
 constexpr unsigned MAX_XFER = 2u << 20;
+
+// SGL descriptor types
+constexpr unsigned SGL_DATA = 0x0, SGL_SEGMENT = 0x2, SGL_LAST = 0x3;
+
+// Needed part of one data block: len bytes at addr hold transfer bytes from at
+struct SglPiece {
+  uint64_t addr;
+  size_t len;
+  size_t at;
+  bool operator==(const SglPiece&) const = default;
+};
+
+// Segment that the walk can reach
+struct SglSegment {
+  uint64_t addr;
+  uint64_t len;
+};
 
 // One command as the host sees it, with its expectation
 struct Cmd {
@@ -51,9 +72,19 @@ struct Cmd {
   std::vector<uint8_t> expect;  // controller to host data
   std::vector<bool> expect_known;
 
+  // SGL data pointer: the data block parts that hold the transfer, and the
+  // segments the walk can reach, both from the model's own walk of host
+  // memory. The builder's pieces place the data and must agree with it.
+  bool sgl = false;
+  std::vector<SglPiece> pieces;
+  std::vector<SglSegment> segments;
+  size_t sgl_fault_at = SIZE_MAX;  // transfer bytes before the descriptor at fault
+  int sgl_intent = -1;              // status the builder meant, or -1
+
   // Expectation
   unsigned exp_status = ST_OK;
   bool any_status = false;
+  std::set<unsigned> alt_status;  // other statuses the command may complete with
   bool check_dw0 = false;
   uint32_t exp_dw0 = 0;
 
@@ -74,7 +105,35 @@ struct Cmd {
   uint64_t prp2() const { return dw[8] | (uint64_t)dw[9] << 32; }
   uint64_t slba() const { return dw[10] | (uint64_t)dw[11] << 32; }
   unsigned nlb() const { return dw[12] & 0xffff; }
-  uint64_t host_addr(size_t i) const { return pages[(offset + i) / 4096] + (offset + i) % 4096; }
+  bool sgl_command() const { return ((dw[0] >> 14) & 3) == 1 || ((dw[0] >> 14) & 3) == 2; }
+  uint64_t host_addr(size_t i) const {
+    if (sgl) {
+      auto it = std::upper_bound(pieces.begin(), pieces.end(), i, [](size_t x, const SglPiece& p) { return x < p.at; });
+      const SglPiece& p = *std::prev(it);
+      return p.addr + (i - p.at);
+    }
+    return pages[(offset + i) / 4096] + (offset + i) % 4096;
+  }
+  // Needed part of a data block that holds a host address, or none
+  const SglPiece* sgl_piece(uint64_t a) const {
+    auto it = piece_at_.upper_bound(a);
+    if (it == piece_at_.begin()) return nullptr;
+    const SglPiece& p = pieces[std::prev(it)->second];
+    return a < p.addr + p.len ? &p : nullptr;
+  }
+  int64_t sgl_index(uint64_t a) const {
+    const SglPiece* p = sgl_piece(a);
+    return p ? (int64_t)(p->at + (a - p->addr)) : -1;
+  }
+  void index_pieces() {
+    piece_at_.clear();
+    for (size_t k = 0; k < pieces.size(); k++)
+      if (pieces[k].len) piece_at_[pieces[k].addr] = k;
+  }
+  bool may_end(unsigned s) const { return any_status || s == exp_status || alt_status.count(s); }
+
+ private:
+  std::map<uint64_t, size_t> piece_at_;
 };
 using CmdP = std::shared_ptr<Cmd>;
 
@@ -1384,11 +1443,22 @@ class RefMailbox {
   }
 };
 
+// What the walk of one SGL finds
+struct SglWalk {
+  unsigned status = ST_OK;
+  size_t fault_at = SIZE_MAX;  // transfer bytes described before the descriptor at fault
+  bool maybe_dte = false;      // a failed read carries only descriptors that are not needed
+  std::vector<SglPiece> pieces;
+  std::vector<SglSegment> segments;
+};
+
 class Ref {
  public:
   NsCfg* ns;
   RefQueue sq[NUM_QUEUES], cq[NUM_QUEUES];
-  std::set<uint64_t> bad_pages;  // host pages whose reads fail
+  std::set<uint64_t> bad_pages;   // host pages whose reads fail
+  std::set<uint64_t> bad_blocks;  // 512-byte host blocks whose reads fail
+  const SparseMem* host_mem = nullptr;
   std::set<std::pair<unsigned, uint64_t>>* media_err = nullptr;
   unsigned iosqes = 6, iocqes = 4;  // CC fields the queue size check uses
   RefMailbox mb;
@@ -1413,34 +1483,102 @@ class Ref {
   }
   bool block_known(unsigned n, uint64_t lba) const { return !unknown_.count({n, lba}); }
 
+  bool read_fails(uint64_t a) const { return bad_pages.count(a & ~4095ull) || bad_blocks.count(a & ~511ull); }
+
+  static size_t transfer_len(const Cmd& c, const NsCfg& n) {
+    return c.opcode() == 0x09 ? 16 * ((c.dw[10] & 0xff) + 1) : (size_t)(c.nlb() + 1) * n.bs();
+  }
+
+  // Walk an SGL from SGL1 through host memory. The first needed descriptor
+  // at fault gives the status, and the walk goes on through every segment
+  // the block may follow, needed or not, to know which reads are allowed.
+  SglWalk sgl_walk(const Cmd& c, size_t len) const {
+    SglWalk w;
+    size_t described = 0;
+    auto fault = [&](unsigned status) {
+      if (w.status != ST_OK) return;
+      w.status = status;
+      w.fault_at = described;
+    };
+    // Checks 1 to 4 of one descriptor, 0 when it passes
+    auto check = [](uint64_t addr, uint32_t dlen, unsigned id, bool last, bool in_last) -> unsigned {
+      unsigned type = id >> 4, subtype = id & 15;
+      if ((type != SGL_DATA && type != SGL_SEGMENT && type != SGL_LAST) || subtype) return ST_SGL_TYPE;
+      if (type != SGL_DATA && !last) return ST_SGL_COUNT;
+      if (type != SGL_DATA && (dlen == 0 || (dlen & 15) || (addr & 15) || in_last)) return ST_SGL_SEG_INVALID;
+      if (type == SGL_DATA && ((addr & 3) || (dlen & 3))) return ST_SGL_LENGTH;
+      return 0;
+    };
+    auto take = [&](uint64_t addr, uint32_t dlen) {
+      if (described < len && w.status == ST_OK && dlen) {
+        size_t n = std::min<size_t>(dlen, len - described);
+        w.pieces.push_back({addr, n, described});
+      }
+      described += dlen;
+    };
+
+    uint64_t addr = c.prp1();
+    uint32_t dlen = c.dw[8];
+    unsigned id = c.dw[9] >> 24;
+    if (unsigned bad = check(addr, dlen, id, true, false)) {
+      fault(bad);
+      return w;
+    }
+    if ((id >> 4) == SGL_DATA) {
+      take(addr, dlen);
+      if (described < len) fault(ST_SGL_LENGTH);
+      return w;
+    }
+
+    // Segments, until the list ends or a segment cannot be followed
+    bool in_last = (id >> 4) == SGL_LAST;
+    std::set<uint64_t> seen;
+    size_t budget = 1u << 20;
+    for (;;) {
+      if (!seen.insert(addr).second) break;
+      w.segments.push_back({addr, dlen});
+      uint64_t count = dlen / 16, next = 0;
+      uint32_t next_len = 0;
+      unsigned next_id = 0;
+      bool follow = false;
+      for (uint64_t k = 0; k < count && budget; k++, budget--) {
+        uint64_t at = addr + 16 * k;
+        uint64_t d_addr = host_mem->rd64(at);
+        uint32_t d_len = host_mem->rd32(at + 8);
+        unsigned d_id = host_mem->get(at + 15);
+        bool last = k + 1 == count;
+        bool needed = described < len;
+        unsigned bad = check(d_addr, d_len, d_id, last, in_last);
+        if (needed && read_fails(at)) fault(ST_DATA_XFER);
+        if (!needed && read_fails(at)) w.maybe_dte = true;
+        if (needed && bad) fault(bad);
+        if ((d_id >> 4) == SGL_DATA) take(d_addr, d_len);
+        if (last && !bad && (d_id >> 4) != SGL_DATA) {
+          follow = true;
+          next = d_addr;
+          next_len = d_len;
+          next_id = d_id;
+        }
+      }
+      if (!follow) break;
+      addr = next;
+      dlen = next_len;
+      in_last = (next_id >> 4) == SGL_LAST;
+    }
+    if (described < len) fault(ST_SGL_LENGTH);
+    return w;
+  }
+
   // Status an I/O command must complete with. Decode checks come first, in
   // the order the status section of the specification gives, then what the
-  // PRP walk, the back end and the host reads find.
+  // PRP or SGL walk, the back end and the host reads find.
   unsigned io_status(const Cmd& c) const {
+    if (unsigned d = decode_status(c)) return d;
     unsigned opc = c.opcode();
-    unsigned fuse = (c.dw[0] >> 8) & 3;
-    unsigned psdt = (c.dw[0] >> 14) & 3;
-    if (opc != 0x00 && opc != 0x01 && opc != 0x02 && opc != 0x08 && opc != 0x09) return ST_INVALID_OPCODE;
-    if (fuse || psdt) return ST_INVALID_FIELD;
-    uint32_t nsid = c.dw[1];
-    if (opc == 0x00 && nsid == 0xffffffffu) return ST_OK;
-    if (nsid < 1 || nsid > 32 || !ns[nsid - 1].active) return ST_INVALID_NS;
-    const NsCfg& n = ns[nsid - 1];
-    if (opc == 0x01 || opc == 0x02) {
-      if ((uint64_t)(c.nlb() + 1) * n.bs() > MAX_XFER) return ST_INVALID_FIELD;
-    }
-    if (opc == 0x01 || opc == 0x02 || opc == 0x09) {
-      if (c.prp1() & 3) return ST_PRP_OFFSET;
-    }
-    if (opc == 0x01 || opc == 0x02 || opc == 0x08) {
-      if (c.slba() + c.nlb() + 1 > n.size || c.slba() + c.nlb() + 1 < c.slba()) return ST_LBA_RANGE;
-    }
+    bool moves = opc == 0x01 || opc == 0x02 || opc == 0x09;
+    if (moves && c.sgl_command()) return sgl_status(c, sgl_walk(c, transfer_len(c, ns[c.dw[1] - 1]))).first;
     if (c.list_entry_offset) return ST_PRP_OFFSET;
-    if (opc == 0x01 || opc == 0x02 || opc == 0x08) {
-      if (media_err)
-        for (uint64_t l = c.slba(); l <= c.slba() + c.nlb(); l++)
-          if (media_err->count({nsid - 1, l})) return ST_MEDIA;
-    }
+    if (media_hit(c)) return ST_MEDIA;
     // Reads the controller makes for this command
     bool bad = false;
     for (uint64_t p : c.list_pages) bad |= bad_pages.count(p) > 0;
@@ -1450,11 +1588,99 @@ class Ref {
     return ST_OK;
   }
 
+  // Decode checks alone, ST_OK when the command passes them
+  unsigned decode_status(const Cmd& c) const {
+    unsigned opc = c.opcode();
+    unsigned fuse = (c.dw[0] >> 8) & 3;
+    unsigned psdt = (c.dw[0] >> 14) & 3;
+    bool moves = opc == 0x01 || opc == 0x02 || opc == 0x09;
+    if (opc != 0x00 && opc != 0x01 && opc != 0x02 && opc != 0x08 && opc != 0x09) return ST_INVALID_OPCODE;
+    if (fuse || psdt == 3) return ST_INVALID_FIELD;
+    uint32_t nsid = c.dw[1];
+    if (opc == 0x00 && nsid == 0xffffffffu) return ST_OK;
+    if (nsid < 1 || nsid > 32 || !ns[nsid - 1].active) return ST_INVALID_NS;
+    const NsCfg& n = ns[nsid - 1];
+    if (opc == 0x01 || opc == 0x02) {
+      if ((uint64_t)(c.nlb() + 1) * n.bs() > MAX_XFER) return ST_INVALID_FIELD;
+    }
+    if (moves && psdt == 0) {
+      if (c.prp1() & 3) return ST_PRP_OFFSET;
+    }
+    if (opc == 0x01 || opc == 0x02 || opc == 0x08) {
+      if (c.slba() + c.nlb() + 1 > n.size || c.slba() + c.nlb() + 1 < c.slba()) return ST_LBA_RANGE;
+    }
+    return ST_OK;
+  }
+
+  bool media_hit(const Cmd& c) const {
+    unsigned opc = c.opcode();
+    if (!media_err || (opc != 0x01 && opc != 0x02 && opc != 0x08)) return false;
+    for (uint64_t l = c.slba(); l <= c.slba() + c.nlb(); l++)
+      if (media_err->count({c.dw[1] - 1, l})) return true;
+    return false;
+  }
+
+  // Status of an SGL command that passed decode, and the other statuses it
+  // may end with. A fault in the walk stops dispatch at the chunk that needs
+  // the descriptor, so a media error or a failed data read counts only in an
+  // earlier chunk, and may then reach the command first.
+  std::pair<unsigned, std::set<unsigned>> sgl_status(const Cmd& c, const SglWalk& w) const {
+    const NsCfg& n = ns[c.dw[1] - 1];
+    size_t stop = w.status == ST_OK ? SIZE_MAX : w.fault_at / 4096 * 4096;
+    std::set<unsigned> early;
+    if (media_err && c.opcode() != 0x09)
+      for (uint64_t l = c.slba(); l <= c.slba() + c.nlb(); l++)
+        if (media_err->count({c.dw[1] - 1, l}) && (l - c.slba()) * n.bs() < stop) early.insert(ST_MEDIA);
+    // Data of the faulty chunk up to the descriptor may still be read
+    size_t read_stop = w.status == ST_OK ? SIZE_MAX : w.fault_at;
+    if (c.opcode() != 0x02)
+      for (const SglPiece& p : w.pieces)
+        for (uint64_t a = p.addr & ~4095ull; a < p.addr + p.len; a += 4096)
+          if (bad_pages.count(a) && p.at + (std::max(a, p.addr) - p.addr) < read_stop) early.insert(ST_DATA_XFER);
+    std::set<unsigned> alt;
+    if (w.maybe_dte) alt.insert(ST_DATA_XFER);
+    if (early.empty()) return {w.status, alt};
+    // Failures that reach a running command count in the order they arrive
+    unsigned first = w.status != ST_OK ? w.status : early.count(ST_MEDIA) ? ST_MEDIA : ST_DATA_XFER;
+    for (unsigned e : early) alt.insert(e);
+    if (w.status != ST_OK) alt.insert(w.status);
+    alt.erase(first);
+    return {first, alt};
+  }
+
   // Fill in the expectation of an I/O command at submission
   void predict_io(Cmd& c) {
     c.exp_status = io_status(c);
+    c.alt_status.clear();
     unsigned opc = c.opcode();
-    if (c.exp_status != ST_OK || opc != 0x02) return;
+    bool moves = opc == 0x01 || opc == 0x02 || opc == 0x09;
+    unsigned status_walk = ST_OK;
+    if (moves && c.sgl_command() && decode_status(c) == ST_OK) {
+      SglWalk w = sgl_walk(c, transfer_len(c, ns[c.dw[1] - 1]));
+      auto [status, alt] = sgl_status(c, w);
+      c.alt_status = alt;
+      status_walk = w.status;
+      c.sgl_fault_at = w.status == ST_OK ? SIZE_MAX : w.fault_at;
+      c.segments = w.segments;
+      // The builder's layout must be the one the walk finds, or the data
+      // written to host memory would not be the data the checks expect
+      size_t upto = std::min(c.sgl_fault_at, c.len);
+      if (!c.sgl) fail("test bug: CID %u has PSDT %u and no SGL from the builder", c.cid, (c.dw[0] >> 14) & 3);
+      std::vector<SglPiece> mine;
+      for (const SglPiece& p : c.pieces)
+        if (p.at < upto) mine.push_back({p.addr, std::min(p.len, upto - p.at), p.at});
+      if (w.pieces != mine) fail("test bug: the SGL walk of CID %u finds %zu data pieces, the builder laid out %zu",
+                                 c.cid, w.pieces.size(), mine.size());
+      if (c.sgl_intent >= 0 && (unsigned)c.sgl_intent != w.status)
+        fail("test bug: the SGL walk of CID %u gives status %03x, the builder meant %03x", c.cid, w.status,
+             c.sgl_intent);
+      // From here on the data checks use the walk's own pieces
+      c.pieces = w.pieces;
+      c.index_pieces();
+    }
+    if (opc != 0x02) return;
+    bool data_known = c.exp_status == ST_OK || (c.sgl && status_walk != ST_OK);
+    if (!data_known || c.dw[1] < 1 || c.dw[1] > 32) return;
     const NsCfg& n = ns[c.dw[1] - 1];
     c.expect.assign(c.len, 0);
     c.expect_known.assign(c.len, true);
@@ -1470,14 +1696,14 @@ class Ref {
     unsigned opc = c.opcode();
     if (c.exp_status != ST_OK && c.dw[1] >= 1 && c.dw[1] <= 32 && (opc == 0x01 || opc == 0x08)) {
       // A failed write leaves its blocks undefined
-      if (c.exp_status == ST_DATA_XFER || c.exp_status == ST_MEDIA || c.exp_status == ST_INTERNAL || c.any_status)
+      if (ran_and_failed(c))
         for (uint64_t l = c.slba(); l <= c.slba() + c.nlb(); l++) mark_unknown(c.dw[1] - 1, l);
       return;
     }
     if (c.status != ST_OK) {
       // A write allowed any status can fail after some of its chunks were
       // written, as an abrupt shutdown does to one that loses its host reads
-      if (c.any_status && c.dw[1] >= 1 && c.dw[1] <= 32 && (opc == 0x01 || opc == 0x08))
+      if ((c.any_status || !c.alt_status.empty()) && c.dw[1] >= 1 && c.dw[1] <= 32 && (opc == 0x01 || opc == 0x08))
         for (uint64_t l = c.slba(); l <= c.slba() + c.nlb(); l++) mark_unknown(c.dw[1] - 1, l);
       return;
     }
@@ -1491,6 +1717,22 @@ class Ref {
         block(c.dw[1] - 1, l).assign(n.bs(), 0);
         unknown_.erase({c.dw[1] - 1, l});
       }
+    }
+  }
+
+  // A write that failed while it ran may have written some of its chunks
+  static bool ran_and_failed(const Cmd& c) {
+    switch (c.exp_status) {
+      case ST_DATA_XFER:
+      case ST_MEDIA:
+      case ST_INTERNAL:
+      case ST_SGL_SEG_INVALID:
+      case ST_SGL_COUNT:
+      case ST_SGL_LENGTH:
+      case ST_SGL_TYPE:
+        return true;
+      default:
+        return c.any_status || !c.alt_status.empty();
     }
   }
 
@@ -1528,6 +1770,12 @@ class Ref {
 
   // Admin commands, in hardware or by the firmware model
   void predict_admin(Cmd& c) {
+    // Firmware transfers use PRPs only, so the mailbox never sees an SGL
+    bool queue_create = c.opcode() == 0x01 || c.opcode() == 0x05;
+    if (!queue_create && (c.dw[0] & 0xc000)) {
+      c.exp_status = ST_INVALID_FIELD;
+      return;
+    }
     switch (c.opcode()) {
       case 0x05:
         c.exp_status = create_cq_status(c);

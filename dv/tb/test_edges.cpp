@@ -80,6 +80,8 @@ TB_TEST(io_field_edges) {
   for (unsigned fuse = 1; fuse < 4; fuse++)
     for (unsigned kind = 0; kind < 5; kind++) {
       for (bool psdt : {false, true}) {
+        // PSDT 01b and 10b select an SGL, which the SGL tests cover
+        if (psdt && fuse != 3) continue;
         CmdP c = kind == 0   ? env.make_rw(false, 1, 16, 0)
                  : kind == 1 ? env.make_rw(true, 1, 24, 0)
                  : kind == 2 ? env.make_flush(1)

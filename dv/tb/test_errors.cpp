@@ -236,7 +236,7 @@ TB_TEST(status_precedence) {
     return c;
   };
   auto psdt = [](CmdP c) {
-    c->dw[0] |= 1u << 14;
+    c->dw[0] |= 3u << 14;
     return c;
   };
   PrpOpts odd;

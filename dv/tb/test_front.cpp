@@ -193,7 +193,7 @@ TB_TEST(cmd_check_errors) {
   cmds.push_back(env.make_rw(false, 1, 0, 4096));
   cmds.push_back(env.make_rw(false, 2, 0, 512));
   auto psdt = good();
-  psdt->dw[0] |= 1u << 14;
+  psdt->dw[0] |= 3u << 14;
   cmds.push_back(psdt);
   auto fused = good();
   fused->dw[0] |= 1u << 8;

@@ -57,6 +57,11 @@ struct SoakOpts {
   bool aer = true;              // an Asynchronous Event Request in half the epochs
   unsigned idle_thr = 256;
   bool small_queues = false;    // I/O queues of 2 to 8 entries
+  // Reads, writes and DSMs with an SGL instead of PRPs, and the share of
+  // those whose list has a fault. Nothing is drawn for them at a share of 0,
+  // so a test that leaves it there keeps its random stream.
+  double sgl_share = 0.0;
+  double sgl_faults = 0.02;
 };
 
 class Soak {
@@ -97,6 +102,7 @@ class Soak {
   uint64_t submitted = 0, completed_ok = 0, completed_err = 0, dropped = 0, events[END_KINDS]{};
   uint64_t admin_sent = 0, aborts_hit = 0, aborts_missed = 0, churns = 0, pauses = 0, cqs_filled = 0;
   uint64_t qreq = 0, idle_entries = 0;
+  uint64_t sgl_sent = 0, sgl_faults_drawn = 0;
 
   Soak(Env& e, SoakOpts o) : env(e), opts(o) {
     env.fw_auto_ack_reset = false;
@@ -387,6 +393,12 @@ class Soak {
     unsigned n = chance(0.7) ? 0 : 1;
     double p = std::uniform_real_distribution<double>(0, 1)(rng());
     if (p < 0.05) return env.make_flush(chance(0.2) ? 0xffffffffu : n + 1);
+    bool sgl = opts.sgl_share > 0 && chance(opts.sgl_share);
+    sgl_sent += sgl;
+    if (sgl && p < 0.08) {
+      unsigned nr = urand(0, 15);
+      return env.make_dsm(n + 1, nr, chance(0.5), draw_sgl(16 * (nr + 1)));
+    }
     PrpOpts o;
     if (chance(0.5)) o.offset = 4 * urand(0, 1023);
     if (chance(0.3)) o.list_offset = 8 * urand(0, 511);
@@ -403,11 +415,41 @@ class Soak {
     }
     bool write = p < 0.13 + opts.write_share;
     unsigned bs = env.ns[n].bs();
+    if (sgl) {
+      auto c = env.make_rw(write, n + 1, lba, blocks - 1, draw_sgl((size_t)blocks * bs));
+      if (chance(0.1)) c->dw[12] |= 1u << 30;
+      return c;
+    }
     size_t pages = (o.offset + (size_t)blocks * bs + 4095) / 4096;
     o.bad_list_entry = pages > 2 && chance(opts.host_errors) && !covers_media(n, lba, blocks);
     auto c = env.make_rw(write, n + 1, lba, blocks - 1, o);
     if (chance(0.1)) c->dw[12] |= 1u << 30;
     return c;
+  }
+
+  // An SGL layout of any kind, with a fault now and then. Blocks are kept
+  // large enough that a list holds at most about 2,048 of them.
+  SglOpts draw_sgl(size_t len) {
+    SglOpts o;
+    o.layout = (SglOpts::Layout)urand(0, 2);
+    o.psdt = urand(1, 2);
+    o.chain_every = chance(0.5) ? 256 : urand(2, 32);
+    size_t floor = std::max<size_t>(4, len / 2048 / 4 * 4);
+    o.max_block = std::max<size_t>(floor, pick({4, 64, 512, 4096, 4096, 12288}));
+    o.min_block = chance(0.5) ? floor : o.max_block;
+    o.any_address = chance(0.7);
+    o.zero_blocks = chance(0.2) ? 0.05 : 0.0;
+    o.last_as_segment = chance(0.2);
+    if (chance(0.2)) {
+      o.extra_bytes = 4 * urand(1, 2048);
+      if (o.layout != SglOpts::BLOCK) o.garbage = urand(0, 16);
+    }
+    if (chance(opts.sgl_faults)) {
+      o.fault = (SglFault)urand((unsigned)SglFault::TYPE, (unsigned)SglFault::CA);
+      o.at = (SglAt)urand(0, 2);
+      sgl_faults_drawn++;
+    }
+    return o;
   }
 
   // A failing host read on one page the command reads, when nothing else fails it
@@ -924,6 +966,9 @@ class Soak {
     std::printf("FIGURE %s qchan requests=%llu accepts=%llu denies=%llu wakes=%llu idle_entries=%llu\n", name,
                 (unsigned long long)qreq, (unsigned long long)env.qc.accepts, (unsigned long long)env.qc.denies,
                 (unsigned long long)env.qc.wakes, (unsigned long long)idle_entries);
+    if (opts.sgl_share > 0)
+      std::printf("FIGURE %s sgl commands=%llu with_fault=%llu\n", name, (unsigned long long)sgl_sent,
+                  (unsigned long long)sgl_faults_drawn);
   }
 };
 

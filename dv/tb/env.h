@@ -687,8 +687,10 @@ class Env {
     }
   }
 
-  // Data blocks, segments and SGL1 for a transfer
-  void build_sgl(Cmd& c, size_t len, const SglOpts& o) {
+  // Data blocks, segments and SGL1 for a transfer. Returns false when the
+  // layout has no needed descriptor of the kind the fault asks for, and the
+  // list is then left without a fault.
+  bool build_sgl(Cmd& c, size_t len, const SglOpts& o) {
     struct Desc {
       uint64_t addr;
       uint32_t len;
@@ -856,7 +858,7 @@ class Env {
         intent = ST_SGL_SEG_INVALID;
         break;
       case F::SEG_IN_LAST:
-        if (o.at != SglAt::SGL1 && !o.last_as_segment && (o.at == SglAt::FIRST) == (segs.size() == 1))
+        if (!segs.empty() && o.at != SglAt::SGL1 && !o.last_as_segment && (o.at == SglAt::FIRST) == (segs.size() == 1))
           d = &segs.back().back();
         if (d) *d = {seg_addr[0], 16, (chance(0.5) ? SGL_SEGMENT : SGL_LAST) << 4};
         intent = ST_SGL_SEG_INVALID;
@@ -888,8 +890,8 @@ class Env {
         break;
       }
     }
-    if (o.fault != F::NONE && !d) fail("test bug: no place for SGL fault %d in this layout", (int)o.fault);
-    c.sgl_intent = (int)intent;
+    bool placed = o.fault == F::NONE || d;
+    c.sgl_intent = placed ? (int)intent : ST_OK;
 
     // Into host memory and the SQE
     for (size_t s_ = 0; s_ < segs.size(); s_++)
@@ -905,6 +907,7 @@ class Env {
     c.dw[8] = sgl1.len;
     c.dw[9] = (uint32_t)sgl1.id << 24 | (uint32_t)urand(0, 0xffffff);
     c.index_pieces();
+    return placed;
   }
 
   // Read or write of nlb+1 blocks

@@ -351,12 +351,14 @@ class Mix {
           env.be.hold_desc = false;
           break;
         case 1: {
-          // Hold the SQE reads of one SQ, or every PRP list read
+          // Hold the SQE reads of one SQ, or every PRP list and SGL segment read
           read_holds++;
           unsigned q = urand(0, soak.pairs);
           bool lists = chance(0.4);
           env.host.hold_read = [this, q, lists](uint64_t a) {
-            if (lists) return a >= LIST_REGION && a < LIST_REGION + REGION_SIZE;
+            if (lists)
+              return (a >= LIST_REGION && a < LIST_REGION + REGION_SIZE) ||
+                     (a >= SGL_REGION && a < SGL_REGION + REGION_SIZE);
             return env.sq[q].size && a >= env.sq[q].base && a < env.sq[q].base + 64ull * env.sq[q].size;
           };
           co_await cycles(span);
@@ -511,6 +513,7 @@ TB_TEST(mix_random) {
   o.large_share = Soak::pick({0, 1, 2, 5}) / 10.0;
   o.write_share = 0.2 + 0.05 * urand(0, 8);
   o.small_queues = chance(0.3);
+  o.sgl_share = 0.1 * urand(1, 5);
   Soak s(env, o);
   if (chance(0.5)) plant_media_errors(env, 32);
   Mix m(env, s);

@@ -4,9 +4,9 @@
 namespace tb {
 
 // One long epoch: every kind of command on up to 16 queue pairs, with
-// back-pressure, CQ pauses, queue churn, Abort and failing host reads
+// back-pressure, CQ pauses, queue churn, Abort, failing host reads and SGLs
 TB_TEST(soak_mix) {
-  Soak s(env, {.host_errors = 0.01, .power = true, .large_share = 0.2});
+  Soak s(env, {.host_errors = 0.01, .power = true, .large_share = 0.2, .sgl_share = 0.3});
   plant_media_errors(env, 64);
   uint64_t length = 150000ull * env.length_scale;
   if (!co_await s.bring_up()) co_return;

@@ -1952,6 +1952,7 @@ class Env {
     }
     TB_CHECK(q == -1, "host write %" PRIx64 " in the CQ region outside every CQ", a0);
     if (a0 >= DATA_REGION && a0 < DATA_REGION + REGION_SIZE) {
+      const SglPiece* burst_piece = nullptr;
       for (auto& [a, v] : bytes) {
         auto it = page_owner_.find(a & ~4095ull);
         if (it == page_owner_.end() || !it->second->c2h) {
@@ -1961,7 +1962,7 @@ class Env {
         Cmd& c = *it->second;
         data_bytes_[&c]++;
         if (c.sgl) {
-          if (!sgl_write_ok(c, a, v)) return;
+          if (!sgl_write_ok(c, a, v, burst_piece)) return;
           continue;
         }
         size_t k = std::find(c.pages.begin(), c.pages.end(), a & ~4095ull) - c.pages.begin();
@@ -1981,14 +1982,22 @@ class Env {
     fail("host write %" PRIx64 " outside every region", a0);
   }
 
-  // A byte written for an SGL read lies in the needed part of a data block,
-  // before the chunk that needs a faulty descriptor, and holds the model's data
-  bool sgl_write_ok(const Cmd& c, uint64_t a, uint8_t v) {
-    int64_t i = c.sgl_index(a);
-    if (i < 0) {
+  // A byte written for an SGL read lies in the needed part of the data block
+  // of its burst, before the chunk that needs a faulty descriptor, and holds
+  // the model's data
+  bool sgl_write_ok(const Cmd& c, uint64_t a, uint8_t v, const SglPiece*& burst_piece) {
+    const SglPiece* p = c.sgl_piece(a);
+    if (!p) {
       fail("host data write %" PRIx64 " outside the needed data of CID %u", a, c.cid);
       return false;
     }
+    if (burst_piece && p != burst_piece) {
+      fail("host data write burst of CID %u crosses from the data block at %" PRIx64 " into the one at %" PRIx64, c.cid,
+           burst_piece->addr, p->addr);
+      return false;
+    }
+    burst_piece = p;
+    int64_t i = (int64_t)(p->at + (a - p->addr));
     if (c.sgl_fault_at != SIZE_MAX && (size_t)i >= c.sgl_fault_at / 4096 * 4096) {
       fail("CID %u byte %" PRId64 " written, in or past the chunk that needs the descriptor at fault (byte %zu)", c.cid,
            i, c.sgl_fault_at);

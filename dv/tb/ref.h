@@ -121,10 +121,6 @@ struct Cmd {
     const SglPiece& p = pieces[std::prev(it)->second];
     return a < p.addr + p.len ? &p : nullptr;
   }
-  int64_t sgl_index(uint64_t a) const {
-    const SglPiece* p = sgl_piece(a);
-    return p ? (int64_t)(p->at + (a - p->addr)) : -1;
-  }
   void index_pieces() {
     piece_at_.clear();
     for (size_t k = 0; k < pieces.size(); k++)
@@ -1638,7 +1634,7 @@ class Ref {
         for (uint64_t a = p.addr & ~4095ull; a < p.addr + p.len; a += 4096)
           if (bad_pages.count(a) && p.at + (std::max(a, p.addr) - p.addr) < read_stop) early.insert(ST_DATA_XFER);
     std::set<unsigned> alt;
-    if (w.maybe_dte) alt.insert(ST_DATA_XFER);
+    if (w.maybe_dte && w.status != ST_DATA_XFER) alt.insert(ST_DATA_XFER);
     if (early.empty()) return {w.status, alt};
     // Failures that reach a running command count in the order they arrive
     unsigned first = w.status != ST_OK ? w.status : early.count(ST_MEDIA) ? ST_MEDIA : ST_DATA_XFER;

@@ -420,7 +420,7 @@ TB_TEST(sgl_admin_psdt) {
 
 TB_TEST(sgl_support_reg) {
   if (!co_await bringup(env, 1, 64)) co_return;
-  constexpr uint32_t F_SGL_SUPPORT = 0x034, SGL_SUPPORT = 0x00040002;
+  constexpr uint32_t SGL_SUPPORT = 0x00040002;
   uint32_t v = co_await env.apb.read(F_SGL_SUPPORT);
   TB_CHECK(v == SGL_SUPPORT, "SGL_SUPPORT reads %08x, expected %08x", v, SGL_SUPPORT);
   co_await env.drain();

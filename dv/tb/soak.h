@@ -461,6 +461,8 @@ class Soak {
     uint64_t p = pages[urand(0, pages.size() - 1)];
     bad_pages[p] = (HResp)urand(1, 3);
     env.ref.bad_pages.insert(p);
+    // The builder did not plan this fault, so only the model's walk knows its status
+    c.sgl_intent = -1;
   }
 
   Task<> traffic(unsigned g) {

@@ -1668,8 +1668,9 @@ class Env {
     fail("host read %" PRIx64 " outside every region", r.addr);
   }
 
-  // A segment read stays inside one segment that the walk reaches, starts
-  // on a descriptor and never crosses a 512-byte boundary
+  // A segment read covers whole beats of one segment that the walk reaches,
+  // starts on a descriptor and never crosses a 512-byte boundary. The beats
+  // may reach 16 bytes past either end of the segment.
   void check_segment_read(const HostRead& r) {
     auto it = page_owner_.find(r.addr & ~4095ull);
     if (it == page_owner_.end() || !it->second->sgl) {
@@ -1683,7 +1684,7 @@ class Env {
              r.len + 1);
     bool inside = false;
     for (const SglSegment& g : c.segments)
-      inside |= r.addr >= g.addr && r.addr < g.addr + g.len && end <= ((g.addr + g.len + 31) & ~31ull);
+      inside |= r.addr >= (g.addr & ~31ull) && r.addr < g.addr + g.len && end <= ((g.addr + g.len + 31) & ~31ull);
     TB_CHECK(inside, "SGL segment read %" PRIx64 " of %u beats outside every segment the walk of CID %u reaches",
              r.addr, r.len + 1, c.cid);
   }

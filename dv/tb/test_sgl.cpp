@@ -28,11 +28,14 @@ static Task<> write_read(Env& env, unsigned q, unsigned nsid, uint64_t lba, unsi
 }
 
 // Statuses are judged by the scoreboard as well. We check them here too, so
-// that a test that lost its command still fails.
+// that a test that lost its command still fails. The SGL descriptor
+// statuses and decode failures have DNR set, and Data Transfer Error has it
+// clear.
 static void expect_status(const CmdP& c, const char* what) {
   TB_CHECK(c->done, "%s: CID %u never completed", what, c->cid);
   TB_CHECK(c->may_end(c->status), "%s: status %03x, expected %03x", what, c->status, c->exp_status);
-  if (c->status != ST_OK) TB_CHECK(c->dnr, "%s: status %03x without DNR", what, c->status);
+  if (c->status == ST_DATA_XFER) TB_CHECK(!c->dnr, "%s: Data Transfer Error with DNR set", what);
+  if (c->status != ST_OK && c->status != ST_DATA_XFER) TB_CHECK(c->dnr, "%s: status %03x without DNR", what, c->status);
 }
 
 TB_TEST(sgl_one_block) {

@@ -1677,16 +1677,30 @@ class Env {
       fail("SGL segment read %" PRIx64 " of no outstanding command", r.addr);
       return;
     }
-    const Cmd& c = *it->second;
+    Cmd& c = *it->second;
     uint64_t end = (r.addr & ~31ull) + 32ull * (r.len + 1);
     TB_CHECK((r.addr & 15) == 0, "SGL segment read %" PRIx64 " of CID %u not on a descriptor", r.addr, c.cid);
     TB_CHECK((r.addr >> 9) == ((end - 1) >> 9), "SGL segment read %" PRIx64 " of %u beats crosses 512 bytes", r.addr,
              r.len + 1);
-    bool inside = false;
+    const SglSegment* seg = nullptr;
     for (const SglSegment& g : c.segments)
-      inside |= r.addr >= (g.addr & ~31ull) && r.addr < g.addr + g.len && end <= ((g.addr + g.len + 31) & ~31ull);
-    TB_CHECK(inside, "SGL segment read %" PRIx64 " of %u beats outside every segment the walk of CID %u reaches",
-             r.addr, r.len + 1, c.cid);
+      if (r.addr >= (g.addr & ~31ull) && r.addr < g.addr + g.len && end <= ((g.addr + g.len + 31) & ~31ull)) seg = &g;
+    if (!seg) {
+      fail("SGL segment read %" PRIx64 " of %u beats outside every segment the walk of CID %u reaches", r.addr,
+           r.len + 1, c.cid);
+      return;
+    }
+
+    // From the start of the segment and in address order. A read ends on a
+    // beat, so the next one may start a descriptor before that.
+    auto [last, first] = c.segment_read_end.try_emplace(seg->addr, 0);
+    uint64_t lo = first ? seg->addr & ~31ull : last->second - 16;
+    uint64_t hi = first ? seg->addr : last->second;
+    TB_CHECK(r.addr >= lo && r.addr <= hi,
+             "SGL segment read %" PRIx64 " of CID %u out of order, the next read of the segment at %" PRIx64
+             " starts at %" PRIx64 " to %" PRIx64,
+             r.addr, c.cid, seg->addr, lo, hi);
+    last->second = end;
   }
 
   // A data read stays inside the needed part of one data block

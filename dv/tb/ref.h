@@ -78,6 +78,7 @@ struct Cmd {
   bool sgl = false;
   std::vector<SglPiece> pieces;
   std::vector<SglSegment> segments;
+  std::map<uint64_t, uint64_t> segment_read_end;  // by segment address, the end of its last read
   size_t sgl_fault_at = SIZE_MAX;  // transfer bytes before the descriptor at fault
   int sgl_intent = -1;              // status the builder meant, or -1
 

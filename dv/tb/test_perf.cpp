@@ -1,13 +1,14 @@
 // Throughput targets and arbitration fairness
-#include "tests.h"
+#include "sgl_shapes.h"
 
 namespace tb {
 
 // Runs 128 KiB transfers at depth 64 and measures host channel use over the
 // middle of the run
-static Task<> bulk(Env& env, bool write) {
+static Task<> bulk(Env& env, bool write, const char* name, Traffic::Maker make = nullptr) {
   if (!co_await bringup(env, 1, 128)) co_return;
   Traffic t;
+  t.make = make;
   t.depth = 64;
   t.count = 112;
   t.write_share = write ? 1.0 : 0.0;
@@ -21,22 +22,22 @@ static Task<> bulk(Env& env, bool write) {
   if (write) {
     use = (double)env.host.r_payload_beats / cycles_in;
     share = env.host.r_beats ? (double)env.host.r_payload_beats / env.host.r_beats : 0;
-    std::printf("FIGURE write_128k R payload beats per cycle %.3f, payload share of R beats %.3f (target 0.85)\n", use,
+    std::printf("FIGURE %s R payload beats per cycle %.3f, payload share of R beats %.3f (target 0.85)\n", name, use,
                 share);
-    TB_CHECK(use >= 0.85, "128 KiB writes: %.3f host R payload beats per cycle", use);
+    TB_CHECK(use >= 0.85, "%s: %.3f host R payload beats per cycle", name, use);
   } else {
     use = (double)env.host.w_payload_beats / cycles_in;
     share = env.host.w_beats ? (double)env.host.w_payload_beats / env.host.w_beats : 0;
-    std::printf("FIGURE read_128k W payload beats per cycle %.3f, payload share of W beats %.3f (target 0.88)\n", use,
+    std::printf("FIGURE %s W payload beats per cycle %.3f, payload share of W beats %.3f (target 0.88)\n", name, use,
                 share);
-    TB_CHECK(use >= 0.88, "128 KiB reads: %.3f host W payload beats per cycle", use);
+    TB_CHECK(use >= 0.88, "%s: %.3f host W payload beats per cycle", name, use);
   }
   co_await until([tr = tr.get()] { return tr->done == tr->count; });
   co_await env.drain();
 }
 
-TB_TEST(perf_read_128k) { co_await bulk(env, false); }
-TB_TEST(perf_write_128k) { co_await bulk(env, true); }
+TB_TEST(perf_read_128k) { co_await bulk(env, false, "read_128k"); }
+TB_TEST(perf_write_128k) { co_await bulk(env, true, "write_128k"); }
 
 // Creates queue pairs 1 to n without MSI-X set up beyond the vector
 static Task<bool> many_queues(Env& env, unsigned n, unsigned size) {
@@ -49,13 +50,14 @@ static Task<bool> many_queues(Env& env, unsigned n, unsigned size) {
   co_return true;
 }
 
-TB_TEST(perf_rand_512) {
+static Task<> random_512(Env& env, const char* name, Traffic::Maker make = nullptr) {
   if (!co_await many_queues(env, 64, 32)) co_return;
   // Each queue is kept 16 deep
   std::vector<std::shared_ptr<Traffic>> all;
   auto pool = std::make_shared<LbaPool>(1ull << 24);
   for (unsigned q = 1; q <= 64; q++) {
     auto t = std::make_shared<Traffic>();
+    t->make = make;
     t->queues = {q};
     t->depth = 16;
     t->count = 64;
@@ -73,11 +75,13 @@ TB_TEST(perf_rand_512) {
   uint64_t t0 = env.now, n0 = done();
   co_await until([&done] { return done() >= 3584; });
   double per = (double)(env.now - t0) / (done() - n0);
-  std::printf("FIGURE random_512b_reads %.1f cycles per command over 64 queues (target 40)\n", per);
-  TB_CHECK(per <= 40.0, "512-byte random reads: one command every %.1f cycles", per);
+  std::printf("FIGURE %s %.1f cycles per command over 64 queues (target 40)\n", name, per);
+  TB_CHECK(per <= 40.0, "%s: one command every %.1f cycles", name, per);
   co_await until([&done] { return done() == 64 * 64; });
   co_await env.drain();
 }
+
+TB_TEST(perf_rand_512) { co_await random_512(env, "random_512b_reads"); }
 
 // Depth-24 mixed reads and writes of 1 to 64 blocks. Reads load the host W
 // channel and writes the R channel, so at 32 bytes a cycle each way the
@@ -114,6 +118,45 @@ TB_TEST(perf_mixed_depth24) {
            bound);
   tr->stop = true;
   co_await until([tr = tr.get()] { return tr->inflight == 0; });
+  co_await env.drain();
+}
+
+// SGL layouts of a host driver: one segment of page-sized data blocks,
+// chained every 256 descriptors, and SGL1 a single data block for 512 bytes
+static CmdP page_sgl(Env& env, bool write, unsigned nsid, uint64_t slba, unsigned nlb) {
+  size_t len = (size_t)(nlb + 1) * env.ns[nsid - 1].bs();
+  return sgl_rw(env, write, nsid, slba, nlb, len <= 4096 ? single_block(len) : page_blocks(len));
+}
+
+TB_TEST(perf_sgl_read_128k) { co_await bulk(env, false, "sgl_read_128k", page_sgl); }
+TB_TEST(perf_sgl_write_128k) { co_await bulk(env, true, "sgl_write_128k", page_sgl); }
+TB_TEST(perf_sgl_rand_512) { co_await random_512(env, "sgl_random_512b_reads", page_sgl); }
+
+// 4 KiB reads, each of sixty-four 64-byte data blocks apart from each other,
+// at depth 32. The rate has no target.
+TB_TEST(perf_sgl_small_blocks) {
+  if (!co_await bringup(env, 1, 64)) co_return;
+  Traffic t;
+  t.make = [](Env& e, bool write, unsigned nsid, uint64_t slba, unsigned nlb) {
+    SglShape s = even_blocks((size_t)(nlb + 1) * e.ns[nsid - 1].bs(), 64);
+    s.gap = 64;
+    return sgl_rw(e, write, nsid, slba, nlb, s);
+  };
+  t.depth = 32;
+  t.count = 400;
+  t.write_share = 0.0;
+  t.min_blocks = t.max_blocks = 8;
+  auto tr = start_traffic(env, t);
+  co_await until([tr = tr.get()] { return tr->done >= 50; });
+  env.reset_figures();
+  uint64_t t0 = env.now;
+  unsigned n0 = tr->done;
+  co_await until([tr = tr.get()] { return tr->done >= 350; });
+  double span = (double)(env.now - t0), chunks = tr->done - n0;
+  std::printf("FIGURE sgl_small_blocks %.1f chunks of 64 data blocks per 10000 cycles, %.3f host W payload beats "
+              "per cycle (no target)\n",
+              10000.0 * chunks / span, (double)env.host.w_payload_beats / env.clock_cycles);
+  co_await until([tr = tr.get()] { return tr->done == tr->count; });
   co_await env.drain();
 }
 

@@ -3,57 +3,11 @@
 
 namespace tb {
 
-static void any_status_all(Env& env) {
-  for (unsigned q = 0; q < NUM_QUEUES; q++)
-    for (auto& [cid, c] : env.sq[q].out) c->any_status = true;
-}
-
 static bool is_list(uint64_t a) { return a >= LIST_REGION && a < LIST_REGION + REGION_SIZE; }
 
 // Reset kinds that stop host reads
 enum StopKind { STOP_CC, STOP_FLR, STOP_ABRUPT };
 static const char* const STOP_NAMES[] = {"CC.EN", "FLR", "abrupt shutdown"};
-
-// Writes CC and returns the cycle its B response was seen. The reset or
-// shutdown has begun by then.
-static Task<uint64_t> write_cc(Env& env, uint32_t value) {
-  auto op = env.bar.post(R_CC, value);
-  co_await until([op = op.get()] { return op->done; });
-  co_return op->finished;
-}
-
-// Waits for the reset-quiet event and checks every host read has returned
-static Task<bool> reset_quiet(Env& env, const char* what) {
-  uint64_t quiet = env.evt_count[EV_RESET_QUIET], t0 = env.now;
-  co_await until([&env, quiet, t0] { return env.evt_count[EV_RESET_QUIET] > quiet || env.now - t0 > 300000; });
-  if (env.evt_count[EV_RESET_QUIET] == quiet) {
-    fail("%s: reset never went quiet", what);
-    co_return false;
-  }
-  TB_CHECK(env.host.reads_outstanding() == 0, "%s: %zu host reads outstanding at reset quiet", what,
-           env.host.reads_outstanding());
-  TB_CHECK(env.be.idle(), "%s: back end has %zu descriptors open at reset quiet", what, env.be.outstanding());
-  co_await env.apb.write(F_CTL_ACK, 1);
-  co_return true;
-}
-
-// After the acknowledge: CSTS.RDY falls, or flr_done_o rises and the
-// request is dropped
-static Task<> reset_done(Env& env, bool flr) {
-  if (flr) {
-    co_await until([&env] { return env.top->flr_done_o; });
-    env.forget_controller_state(true);
-    env.top->flr_req_i = 0;
-    co_await until([&env] { return !env.top->flr_done_o; });
-    co_return;
-  }
-  for (;;) {
-    uint32_t csts = co_await env.bar.read(R_CSTS);
-    if (!(csts & 1)) break;
-    co_await cycles(20);
-  }
-  env.forget_controller_state(false);
-}
 
 // 2 MiB reads and writes with chained PRP lists are in flight under a slow
 // host, and the reset lands while list pages are being read
@@ -96,16 +50,7 @@ static Task<> list_walk_round(Env& env, StopKind kind, unsigned round) {
   if (kind == STOP_ABRUPT) {
     // No read may follow an abrupt shutdown either, and the reset after it
     // must still complete
-    uint64_t t0 = env.now;
-    for (;;) {
-      uint32_t csts = co_await env.bar.read(R_CSTS);
-      if (((csts >> 2) & 3) == 2) break;
-      if (env.now - t0 > 100000) {
-        fail("abrupt shutdown not complete after 100,000 cycles");
-        co_return;
-      }
-      co_await cycles(50);
-    }
+    if (!co_await shutdown_complete(env, 100000, "abrupt shutdown")) co_return;
     co_await cycles(500);
     uint32_t cc = co_await env.bar.read(R_CC);
     env.bar.post(R_CC, cc & ~1u);
@@ -234,13 +179,7 @@ static Task<> abort_cancel_round(Env& env, bool write, uint64_t lba) {
   }
   note("%s: %u chunks at the back end with tag %d", write ? "write" : "read", w->descs, w->tag);
 
-  auto a = env.new_cmd(0x08);
-  a->dw[10] = target->sqid | (uint32_t)target->cid << 16;
-  a->check_dw0 = true;
-  a->exp_dw0 = 0;
-  target->exp_status = ST_ABORT_REQ;
-  target->expect.clear();
-  env.submit(0, a);
+  auto a = submit_abort(env, target);
   co_await env.wait_done(target);
   co_await env.wait_done(a);
 

@@ -152,6 +152,91 @@ inline std::pair<unsigned, unsigned> judge_after_zero(Env& env, const CqeTimes& 
   return {judged, highest};
 }
 
+// Every command in flight may end with any status, as at a reset
+inline void any_status_all(Env& env) {
+  for (unsigned q = 0; q < NUM_QUEUES; q++)
+    for (auto& [cid, c] : env.sq[q].out) c->any_status = true;
+}
+
+// Submits an Abort of a command that must be aborted: the Abort reports it
+// aborted (DW0 0) and the command completes with Command Abort Requested
+inline CmdP submit_abort(Env& env, const CmdP& target) {
+  auto a = env.new_cmd(0x08);
+  a->dw[10] = target->sqid | (uint32_t)target->cid << 16;
+  a->check_dw0 = true;
+  a->exp_dw0 = 0;
+  target->exp_status = ST_ABORT_REQ;
+  target->alt_status.clear();
+  target->expect.clear();
+  return env.submit(0, a);
+}
+
+// Writes CC and returns the cycle its B response was seen. The reset or
+// shutdown has begun by then.
+inline Task<uint64_t> write_cc(Env& env, uint32_t value) {
+  auto op = env.bar.post(R_CC, value);
+  co_await until([op = op.get()] { return op->done; });
+  co_return op->finished;
+}
+
+// Waits for the reset-quiet event, checks every host read and back-end
+// descriptor has been answered, and acknowledges
+inline Task<bool> reset_quiet(Env& env, const char* what, uint64_t limit = 300000) {
+  uint64_t quiet = env.evt_count[EV_RESET_QUIET], t0 = env.now;
+  co_await until([&env, quiet, t0, limit] { return env.evt_count[EV_RESET_QUIET] > quiet || env.now - t0 > limit; });
+  if (env.evt_count[EV_RESET_QUIET] == quiet) {
+    fail("%s: reset never went quiet", what);
+    co_return false;
+  }
+  TB_CHECK(env.host.reads_outstanding() == 0, "%s: %zu host reads outstanding at reset quiet", what,
+           env.host.reads_outstanding());
+  TB_CHECK(env.be.idle(), "%s: back end has %zu descriptors open at reset quiet", what, env.be.outstanding());
+  co_await env.apb.write(F_CTL_ACK, 1);
+  co_return true;
+}
+
+// After the acknowledge: CSTS.RDY falls, or flr_done_o rises and the
+// request is dropped, within limit cycles
+inline Task<bool> reset_done(Env& env, bool flr, uint64_t limit = UINT64_MAX) {
+  uint64_t t0 = env.now;
+  if (flr) {
+    co_await until([&env, t0, limit] { return env.top->flr_done_o || env.now - t0 > limit; });
+    if (!env.top->flr_done_o) {
+      fail("flr_done_o low %llu cycles after the acknowledge", (unsigned long long)limit);
+      co_return false;
+    }
+    env.forget_controller_state(true);
+    env.top->flr_req_i = 0;
+    co_await until([&env] { return !env.top->flr_done_o; });
+    co_return true;
+  }
+  for (;;) {
+    uint32_t csts = co_await env.bar.read(R_CSTS);
+    if (!(csts & 1)) break;
+    if (env.now - t0 > limit) {
+      fail("CSTS.RDY still 1 %llu cycles after the acknowledge", (unsigned long long)limit);
+      co_return false;
+    }
+    co_await cycles(20);
+  }
+  env.forget_controller_state(false);
+  co_return true;
+}
+
+// Polls CSTS until SHST reads 10b
+inline Task<bool> shutdown_complete(Env& env, uint64_t limit, const char* what) {
+  uint64_t t0 = env.now;
+  for (;;) {
+    uint32_t csts = co_await env.bar.read(R_CSTS);
+    if (((csts >> 2) & 3) == 2) co_return true;
+    if (env.now - t0 > limit) {
+      fail("%s: shutdown not complete after %llu cycles", what, (unsigned long long)limit);
+      co_return false;
+    }
+    co_await cycles(50);
+  }
+}
+
 // Keeps block ranges of commands in flight apart
 class LbaPool {
  public:
@@ -177,6 +262,9 @@ class LbaPool {
 
 // Random I/O that keeps a queue depth on a set of queues
 struct Traffic {
+  // Builds each Read and Write in place of make_rw when set
+  using Maker = std::function<CmdP(Env&, bool write, unsigned nsid, uint64_t slba, unsigned nlb)>;
+  Maker make;
   std::vector<unsigned> queues{1};
   unsigned depth = 8;
   unsigned count = 64;
@@ -211,7 +299,8 @@ inline Task<> run_traffic(Env& env, std::shared_ptr<Traffic> t, std::shared_ptr<
     } else {
       PrpOpts o;
       if (t->random_offset) o.offset = 4 * urand(0, 1023);
-      c = env.make_rw(pick < t->other_share + t->write_share, t->nsid, lba, blocks - 1, o);
+      bool write = pick < t->other_share + t->write_share;
+      c = t->make ? t->make(env, write, t->nsid, lba, blocks - 1) : env.make_rw(write, t->nsid, lba, blocks - 1, o);
     }
     c->on_done = [t, pool, lba](Cmd&) {
       pool->give(lba);

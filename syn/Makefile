@@ -101,8 +101,9 @@ floorplan-%:
 	$(ORFS) $(call layout_args,$*) $(BUILD)/results/asap7/tn_$*/base/3_2_place_iop.odb
 
 # Gate-level simulations of the synthesized netlist, in Icarus
-# gl_reset_check releases reset from unknown state, and gl_test takes one
-# Write and one Read through bring-up, queue creation and MSI-X.
+# gl_reset_check releases reset from unknown state, and gl_test takes a
+# Write and a Read, with PRPs and with SGLs, through bring-up, queue
+# creation and MSI-X.
 # gl_test starts every flop without reset at GL_FLOP_INIT (0 or 1), because
 # datapath flops that the design writes before it reads still turn the
 # synthesized adder and mux cones unknown while they are unknown. The value

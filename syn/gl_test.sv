@@ -199,7 +199,9 @@ module gl_test;
   localparam logic [63:0] IO_CQ = HOST_BASE + 64'h3000;
   localparam logic [63:0] WRITE_PAGE = HOST_BASE + 64'h4000;
   localparam logic [63:0] READ_PAGE = HOST_BASE + 64'h5000;
-  localparam int HOST_WORDS = 6 * 128;
+  localparam logic [63:0] SGL_LIST = HOST_BASE + 64'h6000;
+  localparam logic [63:0] SGL_PAGE = HOST_BASE + 64'h7000;
+  localparam int HOST_WORDS = 8 * 128;
   localparam int QUEUE_SIZE = 8;
   localparam logic [63:0] MSIX_ADDR = 64'h0000_0000_FEE0_1004;
   localparam logic [31:0] MSIX_DATA = 32'h0000_4021;
@@ -519,6 +521,25 @@ module gl_test;
     return sqe;
   endfunction
 
+  // SGL descriptor: address, length, and type in the upper nibble of byte 15
+  function automatic logic [127:0] sgl_desc(input logic [63:0] addr, input logic [31:0] length,
+                                            input logic [3:0] kind);
+    return {kind, 4'h0, 24'h0, length, addr};
+  endfunction
+
+  task automatic put_desc(input logic [63:0] addr, input logic [127:0] desc);
+    u_host.mem[host_word(addr)][128*addr[4]+:128] = desc;
+  endtask
+
+  function automatic logic [511:0] make_sgl_sqe(input logic [7:0] opcode, input logic [15:0] cid,
+                                                 input logic [127:0] sgl1, input logic [31:0] dw12);
+    logic [511:0] sqe;
+    sqe = make_sqe(opcode, cid, 32'h1, '0, TEST_LBA[31:0], TEST_LBA[63:32], dw12);
+    sqe[15:14] = 2'b01;
+    sqe[319:192] = sgl1;
+    return sqe;
+  endfunction
+
   // Places one SQE, rings the tail doorbell, waits for its CQE and checks it
   task automatic run_command(input int qid, input logic [511:0] sqe);
     logic [63:0] slot_addr;
@@ -650,6 +671,43 @@ module gl_test;
       if (u_host.mem[host_word(READ_PAGE)+word] !== pattern(word))
         fail($sformatf("read data word %0d is %h, expected %h", word,
                        u_host.mem[host_word(READ_PAGE)+word], pattern(word)));
+    end
+
+    // SGL Write of 4 KiB: one segment of three data blocks that take the
+    // page out of order (1 KiB at 0x800, 2 KiB at 0x000, 1 KiB at 0xC00)
+    for (int word = 0; word < 128; word++) u_host.mem[host_word(SGL_PAGE)+word] = pattern(word + 128);
+    put_desc(SGL_LIST, sgl_desc(SGL_PAGE + 64'h800, 32'd1024, 4'h0));
+    put_desc(SGL_LIST + 16, sgl_desc(SGL_PAGE, 32'd2048, 4'h0));
+    put_desc(SGL_LIST + 32, sgl_desc(SGL_PAGE + 64'hC00, 32'd1024, 4'h0));
+    run_command(1, make_sgl_sqe(8'h01, 16'h0023, sgl_desc(SGL_LIST, 32'd48, 4'h3), 32'(TEST_BLOCKS - 1)));
+    check_addresses();
+    expect_message();
+    if (backend_writes != 2) fail($sformatf("%0d back-end write descriptors", backend_writes));
+    for (int word = 0; word < 128; word++) begin
+      int source;
+      source = word < 32 ? 64 + word : word < 96 ? word - 32 : word;
+      if (flash[int'(TEST_LBA - FLASH_LBA)*16+word] !== pattern(source + 128))
+        fail($sformatf("SGL written block data word %0d is %h, expected %h", word,
+                       flash[int'(TEST_LBA - FLASH_LBA)*16+word], pattern(source + 128)));
+    end
+
+    // SGL Read of the same blocks, in two chained segments: 2 KiB to the
+    // upper half of the read page, then 2 KiB to its lower half
+    for (int word = 0; word < 128; word++) u_host.mem[host_word(READ_PAGE)+word] = {32{8'hA5}};
+    put_desc(SGL_LIST + 64'h200, sgl_desc(READ_PAGE + 64'h800, 32'd2048, 4'h0));
+    put_desc(SGL_LIST + 64'h210, sgl_desc(SGL_LIST + 64'h400, 32'd16, 4'h3));
+    put_desc(SGL_LIST + 64'h400, sgl_desc(READ_PAGE, 32'd2048, 4'h0));
+    run_command(1, make_sgl_sqe(8'h02, 16'h0024, sgl_desc(SGL_LIST + 64'h200, 32'd32, 4'h2),
+                                32'(TEST_BLOCKS - 1)));
+    check_addresses();
+    expect_message();
+    if (backend_reads != 2) fail($sformatf("%0d back-end read descriptors", backend_reads));
+    for (int word = 0; word < 128; word++) begin
+      int source;
+      source = word < 64 ? word + 64 : word - 64;
+      if (u_host.mem[host_word(READ_PAGE)+word] !== flash[int'(TEST_LBA - FLASH_LBA)*16+source])
+        fail($sformatf("SGL read data word %0d is %h, expected %h", word, u_host.mem[host_word(READ_PAGE)+word],
+                       flash[int'(TEST_LBA - FLASH_LBA)*16+source]));
     end
 
     // Nothing else on the host bus

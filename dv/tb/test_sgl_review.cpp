@@ -168,6 +168,7 @@ static Task<> late_fault(Env& env, LateFault kind, bool write) {
   TB_CHECK(kind != LATE_ABRUPT || !seen->count(last), "%s: last segment read after host reads stopped", what);
   TB_CHECK(write || env.host_bytes_to(*c) == 0, "%s: %llu bytes of the failed chunk written to the host", what,
            (unsigned long long)env.host_bytes_to(*c));
+  TB_CHECK(c->dnr == (kind == LATE_BAD_DESC), "%s: status %03x with DNR %u", what, c->status, c->dnr);
   env.host.hold_read = nullptr;
   env.host.on_ar = scoreboard_ar;
   env.host.on_rdone = scoreboard_rdone;
@@ -252,10 +253,10 @@ TB_TEST(sgl_review_pool_media) {
 // segment is held at the host, the back end holds the answers of the first
 // eight chunks, and an Abort is armed. Once the second segment comes, the
 // next chunk is checked and matches, so the eight chunks are cancelled with
-// their pieces in the pool.
+// their pieces in the pool. 24 rounds cancel 1,344 pieces.
 TB_TEST(sgl_review_pool_abort) {
   if (!co_await bringup(env, 1, 64)) co_return;
-  const unsigned rounds = 12;
+  const unsigned rounds = 24;
   unsigned pieces = 0;
   for (unsigned r = 0; r < rounds && !log().failed; r++) {
     uint64_t lba = 1024ull * r;
@@ -526,7 +527,8 @@ TB_TEST(sgl_walk_abort) {
   env.host.on_ar = scoreboard_ar;
   env.host.lat_min = 200;
   env.host.lat_max = 1000;
-  TB_CHECK(env.evt_count[EV_ABORT_CLOSED] >= 2, "%llu Abort slots closed", (unsigned long long)env.evt_count[EV_ABORT_CLOSED]);
+  TB_CHECK(env.evt_count[EV_ABORT_CLOSED] >= 2, "%llu Abort slots closed",
+           (unsigned long long)env.evt_count[EV_ABORT_CLOSED]);
   co_await sgl_afterwards(env, 1ull << 20, 16);
   co_await env.drain();
 }

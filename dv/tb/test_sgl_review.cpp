@@ -166,8 +166,11 @@ static Task<> late_fault(Env& env, LateFault kind, bool write) {
   *held = false;
   co_await env.wait_done(c);
   TB_CHECK(kind != LATE_ABRUPT || !seen->count(last), "%s: last segment read after host reads stopped", what);
-  TB_CHECK(write || env.host_bytes_to(*c) == 0, "%s: %llu bytes of the failed chunk written to the host", what,
-           (unsigned long long)env.host_bytes_to(*c));
+  // A faulty descriptor stops the data of its chunk. After the shutdown the
+  // pieces already dispatched may or may not move, which the specification
+  // leaves open.
+  TB_CHECK(write || kind == LATE_ABRUPT || env.host_bytes_to(*c) == 0,
+           "%s: %llu bytes of the failed chunk written to the host", what, (unsigned long long)env.host_bytes_to(*c));
   TB_CHECK(c->dnr == (kind == LATE_BAD_DESC), "%s: status %03x with DNR %u", what, c->status, c->dnr);
   env.host.hold_read = nullptr;
   env.host.on_ar = scoreboard_ar;

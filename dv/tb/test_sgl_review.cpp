@@ -299,6 +299,32 @@ TB_TEST(sgl_review_pool_abort) {
   co_await env.drain();
 }
 
+enum WalkStop { WALK_CC, WALK_FLR, WALK_ABRUPT };
+static const char* const WALK_NAMES[] = {"controller reset", "FLR", "abrupt shutdown"};
+
+// Starts a controller reset, an FLR or an abrupt shutdown, and tells the
+// host model that reads stop in the cycle it begins
+static Task<> stop_now(Env& env, WalkStop kind) {
+  if (kind == WALK_FLR) {
+    env.top->flr_req_i = 1;
+    env.host.stop_reads_from(env.now + 1);
+    co_return;
+  }
+  uint32_t cc = co_await env.bar.read(R_CC);
+  uint64_t stop = co_await write_cc(env, kind == WALK_CC ? cc & ~1u : (cc & ~(3u << 14)) | 2u << 14);
+  env.host.stop_reads_from(stop);
+}
+
+// Back-end descriptors taken since a reset was started. A controller reset
+// has begun by the B response of its CC write, and only a descriptor shown
+// then may still be taken. An FLR begins a cycle after flr_req_i is raised,
+// so one more may be taken before it.
+static void check_late_descs(Env& env, WalkStop kind, uint64_t before, const char* what) {
+  uint64_t late = env.be.descs - before, limit = kind == WALK_FLR ? 2 : 1;
+  TB_CHECK(late <= limit, "%s: %llu back-end descriptors taken after it started, limit %llu", what,
+           (unsigned long long)late, (unsigned long long)limit);
+}
+
 // DR-18. Reads of 16 KiB, each chunk sixty-four 64-byte data blocks (31
 // pool pieces), while the back end holds every answer that is not
 // cancelled. The pieces fill the pool and a further piece waits, then a
@@ -327,15 +353,11 @@ static Task<> reset_pool_full(Env& env, bool flr) {
   any_status_all(env);
 
   env.fw_auto_ack_reset = false;
-  if (flr) {
-    env.top->flr_req_i = 1;
-    env.host.stop_reads_from(env.now + 1);
-  } else {
-    uint32_t cc = co_await env.bar.read(R_CC);
-    uint64_t stop = co_await write_cc(env, cc & ~1u);
-    env.host.stop_reads_from(stop);
-  }
+  WalkStop kind = flr ? WALK_FLR : WALK_CC;
+  co_await stop_now(env, kind);
+  uint64_t descs = env.be.descs;
   if (!co_await reset_quiet(env, what, 200000)) co_return;
+  check_late_descs(env, kind, descs, what);
   env.fw_auto_ack_reset = true;
   env.be.hold_if = nullptr;
   if (!co_await reset_done(env, flr, 2000)) co_return;
@@ -420,8 +442,6 @@ TB_TEST(sgl_review_segment_beats) {
 
 // Resets, an abrupt shutdown and Abort while 2 MiB commands walk SGLs of
 // chained segments of eight descriptors under a slow host
-enum WalkStop { WALK_CC, WALK_FLR, WALK_ABRUPT };
-static const char* const WALK_NAMES[] = {"controller reset", "FLR", "abrupt shutdown"};
 
 static SglShape walk_shape() {
   SglShape s = random_blocks(2u << 20, 512, 8192);
@@ -463,14 +483,8 @@ static Task<> walk_round(Env& env, WalkStop kind, unsigned round) {
                  "%s: CID %u completed with %03x", what, d.cid, d.status);
       };
 
-  if (kind == WALK_FLR) {
-    env.top->flr_req_i = 1;
-    env.host.stop_reads_from(env.now + 1);
-  } else {
-    uint32_t cc = co_await env.bar.read(R_CC);
-    uint64_t stop = co_await write_cc(env, kind == WALK_CC ? cc & ~1u : (cc & ~(3u << 14)) | 2u << 14);
-    env.host.stop_reads_from(stop);
-  }
+  co_await stop_now(env, kind);
+  uint64_t descs = env.be.descs;
   note("%s in round %u after %llu segment reads, %zu host reads open", what, round, (unsigned long long)before,
        env.host.reads_outstanding());
 
@@ -481,6 +495,7 @@ static Task<> walk_round(Env& env, WalkStop kind, unsigned round) {
     env.bar.post(R_CC, cc & ~1u);
   }
   if (!co_await reset_quiet(env, what)) co_return;
+  if (kind != WALK_ABRUPT) check_late_descs(env, kind, descs, what);
   co_await reset_done(env, kind == WALK_FLR);
   env.host.on_ar = scoreboard_ar;
   env.host.allow_reads();

@@ -206,10 +206,11 @@ TB_TEST(sgl_review_late_abrupt_write) { co_await late_fault(env, LATE_ABRUPT, tr
 // first, with two host segments a record
 static unsigned pool_pieces(unsigned blocks) { return (blocks + 1) / 2 - 1; }
 
-// DR-17. 4 KiB reads of four 1 KiB or sixteen 256-byte data blocks, most
-// failed by the back end with a media error, so no move frees their pool
-// pieces. The pieces of the failed chunks add up to several times the
-// pool, and the clean reads among and after them must still move data.
+// DR-17. 4 KiB reads of four 1 KiB or sixteen 256-byte data blocks, three
+// in four failed by the back end with a media error, so no move frees their
+// pool pieces. The pieces of the failed chunks (2,400) add up to several
+// times the pool, and the clean reads among and after them must still move
+// data.
 TB_TEST(sgl_review_pool_media) {
   if (!co_await bringup(env, 2, 64)) co_return;
   const unsigned total = 640, depth = 32;
@@ -230,7 +231,7 @@ TB_TEST(sgl_review_pool_media) {
     SglShape s = even_blocks(4096, small ? 256 : 1024);
     s.gap = 16;
     uint64_t lba = 8ull * issued;
-    if (issued % 4 != 3) {
+    if (issued % 4 != 2) {
       env.be.media_err.insert({0, lba + urand(0, 7)});
       failed_pieces += pool_pieces(s.blocks.size());
       failed++;

@@ -272,9 +272,9 @@ violation at a port. The results above are those of release 1.0.
 | An Abort matches a command only at decode or before its next chunk, so a command whose chunks are all at the back end is not aborted and the slot closes as not aborted. | Abort is best effort. A cancel-one is sent only for a command that still had chunks to dispatch. |
 | A coalescing timer can fire up to 512 ticks late with a very small COAL_TICK and a stalled host. | Stamps are 9 bits. |
 | Two mutant proofs are not eqy or mcy runs: m07 uses Yosys equivalence passes at the `TN_SMALL` sizes, and m08 and m30 a SymbiYosys miter under the read channel rules. | eqy cuts at every matched flop, and the m07 fault is masked by a second flop (the partition of `irq_valid_o` fails there). eqy takes no assumptions, which m08 and m30 need. |
-| The SGL tests other than `sgl_support_reg` and `sgl_admin_psdt` fail. | The SGL walker is not yet in the RTL. Decode takes PSDT 01b and 10b, but the host reads of an SGL command follow DPTR as if it held PRP1 and PRP2, and a Read whose SGL1 is a data block at an odd dword completes with PRP Offset Invalid. |
+| SGL commands of random block sizes stop making progress (`sgl_block_sizes` and `sgl_prp_mix` at every suite seed, `mix_random` seed 2018). | Not yet diagnosed. The runs pass their cycle limit with commands outstanding. The other SGL tests pass. |
+| `sgl_errors` seed 2 stops at a testbench fault. | The SGL builder finds no place in its layout for a write fault of one kind. |
 | The read beat buffers of tn_hif take 55 register-file macros (32 KiB for tn_dma alone). | Data reads must cover 1,000 cycles of host latency at full rate with R never held, so tn_dma's buffer holds all 64 reads of 16 beats. |
-| The SGL review, SGL reset and SGL performance tests (`sgl_review_*`, `sgl_walk_*`, and `perf_sgl_*` but `perf_sgl_rand_512`) fail at their first SGL command, and `gl_test` fails at its SGL Write. | The SGL walker of tn_prp is not in the RTL yet. Decode takes PSDT 01b and 10b, and the block then reads SGL1 bytes 8 to 15 as a PRP2 address (for example host address 0x2000_0000_0000_0030 in `sgl_review_late_poison_read` seed 1). `perf_sgl_rand_512` passes and is not listed, because a single 512-byte data block at a page start reads like PRP1. The other runs stay in the suite and are listed in `dv/known_issues.txt` until the walker is in. |
 | Host-to-buffer moves at a PRP1 offset that is not a multiple of 32 bytes run at 0.94 host beats a cycle, against 1.000 aligned (`test`, unit dma/h2c_rate_offset at offsets 4, 12, 20 and 28). | A read that ends inside a chunk shares its last buffer beat with the next read, and each writes its own part, so a 4 KiB chunk at offset 4 takes 136 buffer W beats for 129 host beats. That is still about 14.5 GB/s at 480 MHz. |
 | Under weighted round robin the shares follow the weights over many rounds, not within each round. | Entries that tn_sqf could not reserve go back to their class as a refund, and a refund that arrives after the credits were reloaded counts in the next round. A refund to a class with nothing pending is lost at the reload. |
 | The reset-matrix queue-delete tests (`reset_matrix_qdelete_*`) never issue a CQE of the deleted SQ after the OUTSTANDING read that returned 0, so their order check judges nothing. | `collide_delete_outstanding` does on every seed (6 to 8 CQEs judged per run), and its last CQE came at the fourth AW handshake after the read, the bound itself. |

@@ -190,6 +190,24 @@ def candidates(rtl):
     return found
 
 
+def added_lines(rtl, since):
+    """Line numbers of each unit file that are new or changed since the git revision."""
+    out = subprocess.run(["git", "-C", rtl, "diff", "-U0", since, "--", "."], check=True,
+                         stdout=subprocess.PIPE, text=True).stdout
+    prefix = subprocess.run(["git", "-C", rtl, "rev-parse", "--show-prefix"], check=True,
+                            stdout=subprocess.PIPE, text=True).stdout.strip()
+    added, current = {}, None
+    for line in out.split("\n"):
+        if line.startswith("+++ "):
+            name = line[4:]
+            current = name[2 + len(prefix):] if name.startswith("b/") else None
+        elif line.startswith("@@") and current:
+            m = re.search(r"\+(\d+)(?:,(\d+))?", line)
+            start, count = int(m.group(1)), int(m.group(2) or 1)
+            added.setdefault(current, set()).update(range(start, start + count))
+    return added
+
+
 def random_bytes(path, size=1 << 16):
     with open(path, "wb") as f:
         block, counter = b"", 0
@@ -264,6 +282,10 @@ def main():
     parser.add_argument("--count", type=int, default=30, help="rows the table should hold")
     parser.add_argument("--prune", action="store_true", help="drop rows whose line is gone")
     parser.add_argument("--drop", default="", help="ids of rows that do not build")
+    parser.add_argument("--since", default="",
+                        help="draw only from lines added since this git revision")
+    parser.add_argument("--add", type=int, default=0,
+                        help="with --since, rows to add on top of the table")
     parser.add_argument("--dry-run", action="store_true")
     args = parser.parse_args()
 
@@ -282,14 +304,22 @@ def main():
             kept.append(row)
     rows = kept
 
-    want = {"control": args.count // 2, "data": args.count - args.count // 2}
     have = {"control": 0, "data": 0}
     for row in rows:
         have[row["kind"]] = have.get(row["kind"], 0) + 1
+    if args.since:
+        want = {"control": have["control"] + args.add // 2,
+                "data": have["data"] + args.add - args.add // 2}
+    else:
+        want = {"control": args.count // 2, "data": args.count - args.count // 2}
     taken = {(row["file"], row["old"].strip()) for row in rows + dropped}
     next_id = max([int(r["id"][1:]) for r in rows + dropped] + [0]) + 1
 
     pool = candidates(args.rtl)
+    if args.since:
+        # A later draw on new lines only, so the rows already drawn keep their odds
+        added_by_file = added_lines(args.rtl, args.since)
+        pool = [c for c in pool if c[2] in added_by_file.get(c[1], set())]
     if not pool:
         print("no unit RTL lines to draw from", file=sys.stderr)
         return 1

@@ -564,4 +564,9 @@ module tn_cmd_disp
                   (state_q == C_SKIP) || (state_q == C_DRAIN) || (state_q == C_STOP), clk_i, rst_ni)
   `TN_ASSERT_IMPL(DispChunkInRange, state_q != C_IDLE, chunk_q <= job_i.last_chunk, clk_i, rst_ni)
 
+  // Coverage
+  `TN_COVER(DispClosingPiece, dmac_valid_o && dmac_ready_i && !status_is_ok(dmac_o.status), clk_i,
+            rst_ni)
+  `TN_COVER(DispClosedChunkDropped, dgo_valid_o && dgo_ready_i && dgo_o.drop, clk_i, rst_ni)
+
 endmodule

@@ -311,4 +311,7 @@ module tn_cmd_resp
   `TN_ASSERT_IMPL(RespSwrSlotFree, swr_valid_i, !at_be_q[swr_slot_i[SLOT_IDX_W-1:0]], clk_i, rst_ni)
   `TN_ASSERT_IMPL(RespDropOfRead, event_valid_q && event_drop_q, rec.kind == SK_READ, clk_i, rst_ni)
 
+  // Coverage
+  `TN_COVER(RespReadSlotDropped, dgo_valid_o && dgo_ready_i && dgo_o.drop, clk_i, rst_ni)
+
 endmodule

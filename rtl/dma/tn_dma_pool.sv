@@ -392,6 +392,12 @@ module tn_dma_pool
   `TN_ASSERT_IMPL(MovePieceHasData, piece_valid_o,
                   (piece_seg0_o.len != '0) || (piece_seg1_o.len != '0), clk_i, rst_ni)
 
+  // Coverage
+  `TN_COVER(PoolFullPieceWaits, in_valid_i && !in_ready_o, clk_i, rst_ni)
+  `TN_COVER(PoolMovePiece, consume && out_pool_q && !walk_drop_q, clk_i, rst_ni)
+  `TN_COVER(PoolDropFreesPiece, freed && walk_drop_q, clk_i, rst_ni)
+  `TN_COVER(PoolPieceDroppedStopped, in_take && !move_en_i, clk_i, rst_ni)
+
 `ifndef SYNTHESIS
   // Entries handed out and not yet freed, kept for the checks only
   logic [POOL_DEPTH-1:0] handed_q;

@@ -565,4 +565,9 @@ module tn_prp_sgl
                   rst_ni)
   `TN_ASSERT(WalkerInRing, (walk_q - head_i) <= (tail_i - head_i), clk_i, rst_ni)
 
+  // Coverage
+  `TN_COVER(SglBeatFillsBothBanks, bank_we == 2'b11, clk_i, rst_ni)
+  `TN_COVER(SglChainFollowed, chain_hit, clk_i, rst_ni)
+  `TN_COVER(SglSegmentReadFailed, b2_done && b2_bad, clk_i, rst_ni)
+
 endmodule

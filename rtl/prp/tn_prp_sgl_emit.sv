@@ -363,4 +363,10 @@ module tn_prp_sgl_emit
                   rst_ni)
   `TN_ASSERT_IMPL(PieceNotEmpty, state_q == S_CUT, piece != '0, clk_i, rst_ni)
 
+  // Coverage
+  `TN_COVER(EmitRecordWithMore, rec_valid_o && rec_ready_i && out_q.more, clk_i, rst_ni)
+  `TN_COVER(EmitDescriptorError, rec_valid_o && rec_ready_i && ((out_q.status.sc == SC_SGL_TYPE_INVALID)
+            || (out_q.status.sc == SC_SGL_COUNT_INVALID) || (out_q.status.sc == SC_SGL_SEG_INVALID)
+            || (out_q.status.sc == SC_SGL_LENGTH_INVALID)), clk_i, rst_ni)
+
 endmodule

@@ -951,6 +951,7 @@ struct Bench {
   // A c2h piece waits only for a pool entry for the piece after it, and only while the pool may
   // be full. A freed entry takes a few cycles to come back through the free list.
   void check_piece_wait() {
+    if (dut->dmac_valid_i && dut->dmac_ready_o && dmac_on >= 0) check_pool_full_take(chunks[size_t(dmac_on)]);
     if (!dut->dmac_valid_i || dut->dmac_ready_o || dmac_on < 0) {
       piece_wait = 0;
       return;
@@ -965,6 +966,16 @@ struct Bench {
     piece_wait = pool_held + 1 < POOL_ENTRIES ? piece_wait + 1 : 0;
     CHECK(run, piece_wait <= 6, "c2h piece held for %u cycles with at most %u pool entries in use", piece_wait,
           pool_held);
+  }
+
+  // A kept c2h piece with a successor takes a pool entry for it, so it must wait while the pool is
+  // full. A piece after the first already holds the entry its predecessor took, which the count
+  // adds only once the piece is in.
+  void check_pool_full_take(const Chunk& c) {
+    if (c.h2c || c.dead || !move_en || !piece_more(c)) return;
+    unsigned in_use = pool_low + (c.next_piece > 0 ? 1 : 0);
+    CHECK(run, in_use < POOL_ENTRIES, "c2h piece %zu of slot %u taken with at least %u of %u pool entries in use",
+          c.next_piece, c.slot, in_use, POOL_ENTRIES);
   }
 
   bool all_done() const {

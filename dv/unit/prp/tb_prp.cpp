@@ -13,6 +13,7 @@ static const Layout L_BEAT{{"data", 256}, {"ctx", 16}, {"last", 1}, {"resp", 2}}
 
 constexpr uint64_t PAGE = 4096;
 constexpr uint64_t MAX_XFER = 2u << 20;
+constexpr unsigned SGL_WIN = 32;  // descriptors a context holds
 constexpr int HRESP_OK = 0;
 constexpr int SC_INTERNAL_ERROR = 0x06;
 constexpr int SC_SGL_SEG_INVALID = 0x0d;
@@ -87,6 +88,8 @@ struct SglSegment {
   uint64_t pointer;  // key of the descriptor that names it
   uint64_t next_read;
   uint64_t last_read = 0;  // start of the latest read, 0 before the first
+  uint64_t first_read_cycle = 0;
+  unsigned first_read_descs = 0;
 };
 
 struct Seg {
@@ -218,6 +221,10 @@ struct Bench {
   uint64_t first_record_cycle = 0, last_record_cycle = 0;
   uint64_t beat_runs = 0;  // beats taken in the cycle after another beat
   bool beat_before = false;
+
+  // Second reads of a segment that must not wait for the data of the first
+  bool check_second_read = false;
+  uint64_t second_reads_checked = 0;
 
   Bench(Run& r, int argc, char** argv) : run(r) {
     ctx = make_context(run, argc, argv);
@@ -870,6 +877,16 @@ struct Bench {
           r.id);
     CHECK(run, !r.done, "segment read at %llx for request %d after its final record", addr, r.id);
     if (g.pointer != SGL1_KEY && r.fault.count(g.pointer)) faulty_pointer_reads++;
+    if (g.last_read == 0) {
+      g.first_read_cycle = run.cycle;
+      g.first_read_descs = unsigned((std::min(end, g.end) - h.addr) / 16);
+    } else if (check_second_read && g.last_read == g.start && g.first_read_descs <= SGL_WIN - SGL_WIN / 4) {
+      second_reads_checked++;
+      CHECK(run, run.cycle - g.first_read_cycle < uint64_t(min_latency),
+            "second read of segment %llx came %llu cycles after the first, which left room for %u descriptors",
+            (unsigned long long)g.start, (unsigned long long)(run.cycle - g.first_read_cycle),
+            SGL_WIN - g.first_read_descs);
+    }
     g.next_read = end;
     g.last_read = h.addr;
     r.reads_out++;
@@ -1672,6 +1689,24 @@ static void test_sgl_long_list(Bench& b) {
   b.run.note("%llu reads, %llu records", (unsigned long long)b.total_reads, (unsigned long long)b.total_records);
 }
 
+// Under the gated clock, long segments whose first read ends early at a 512-byte boundary.
+// The walker must issue the second read while the first is out, because no beat has come
+// back yet to wake the clock. We send one request at a time, because a request waiting at
+// the input would wake the clock too.
+static void test_sgl_gated_reads(Bench& b) {
+  b.gate = true;
+  b.full_rate();
+  b.min_latency = b.max_latency = 300;
+  b.check_second_read = true;
+  for (int i = 0; i < 24; i++) {
+    b.add_sgl(32 * 1024, sgl_shape(1, 64, SIZES_SMALL));
+    b.run_all();
+  }
+  b.run.note("%llu second segment reads checked", (unsigned long long)b.second_reads_checked);
+  CHECK(b.run, b.second_reads_checked >= 8, "only %llu second segment reads checked",
+        (unsigned long long)b.second_reads_checked);
+}
+
 // A consumer that takes few records while long segments of small blocks come back at once,
 // so the descriptor buffer fills and reads must wait for room rather than hold the data
 static void test_sgl_window(Bench& b) {
@@ -1741,6 +1776,7 @@ int main(int argc, char** argv) {
       {"sgl_burst", test_sgl_burst},
       {"sgl_pacing", test_sgl_pacing},
       {"sgl_window", test_sgl_window},
+      {"sgl_gated_reads", test_sgl_gated_reads},
       {"sgl_long_list", test_sgl_long_list},
       {"sgl_clear", [](Bench& b) { test_clear(b, add_sgl_pages); }},
       {"sgl_hard_reset", [](Bench& b) { test_hard_reset(b, add_sgl_pages); }},

@@ -27,8 +27,10 @@ Bits       Field    Meaning
 [0]        fua      Force Unit Access (dataset management: Deallocate)
 =========  =======  ===========================================================
 
-For a read chunk the descriptor is sent as soon as the chunk has a slot, and
-the back end fills the slot before it responds. For a write chunk the
+For a read chunk the descriptor is sent as soon as the chunk has a slot and
+its host segments are known (for an SGL chunk of several records, after its
+last record), and the back end fills the slot before it responds. A read
+chunk that an error ends part way through its records sends no descriptor. For a write chunk the
 descriptor is sent after the chunk's data is in the slot, and the slot stays
 the back end's until it responds. Dataset management moves its range list
 (16 bytes per range) into one slot and sends one descriptor. Flush and Write

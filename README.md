@@ -70,8 +70,14 @@ draws almost nothing.
   an AMBA Q-channel with doorbell, FLR and MSI-X wake. The queue tables and
   every other RAM keep their contents while the instance is stopped.
 
-SGLs, end-to-end protection information, SR-IOV, a controller memory
-buffer and the host memory buffer are not supported.
+- SGL data pointers on Read, Write and Dataset Management (PSDT 01b and
+  10b): Data Block, Segment and Last Segment descriptors, chained
+  segments read ahead in reads of up to 512 bytes, data blocks of any
+  dword length and address, and an SGL longer than the transfer. This
+  feature came after release 1.0 (SGL data pointers, below).
+
+End-to-end protection information, SR-IOV, a controller memory buffer and
+the host memory buffer are not supported.
 
 ## Running
 

@@ -19,6 +19,13 @@ constexpr uint64_t DATA_REGION = 0x0000300000000000ull;
 constexpr uint64_t LIST_REGION = 0x0000400000000000ull;
 constexpr uint64_t SGL_REGION = 0x0000500000000000ull;
 constexpr uint64_t REGION_SIZE = 0x0000100000000000ull;
+
+// SGL pointers of the faults that must not be followed, and the decoy data
+// block placed next to each segment. The first page of the SGL region is
+// never handed out, and the decoy address lies outside every region.
+constexpr uint64_t UNREACHED_SEGMENT = SGL_REGION;
+constexpr uint64_t DECOY_ADDRESS = 0x10000;
+constexpr uint32_t DECOY_LENGTH = 0x7ffffff0;
 constexpr uint64_t MSIX_BASE = 0xfee00000ull;
 // A test may move a vector's Message Address to MSIX_BASE + 0x1000 k + 4v,
 // with k up to 15 and any high word below 0x100
@@ -845,7 +852,7 @@ class Env {
         break;
       case F::NOT_LAST:
         d = o.at == SglAt::SGL1 ? nullptr : choose(true, true);
-        if (d) *d = {seg_addr.back(), 16, (chance(0.5) ? SGL_SEGMENT : SGL_LAST) << 4};
+        if (d) *d = {UNREACHED_SEGMENT, 16, (chance(0.5) ? SGL_SEGMENT : SGL_LAST) << 4};
         intent = ST_SGL_COUNT;
         break;
       case F::SEG_ZERO:
@@ -860,7 +867,7 @@ class Env {
       case F::SEG_IN_LAST:
         if (!segs.empty() && o.at != SglAt::SGL1 && !o.last_as_segment && (o.at == SglAt::FIRST) == (segs.size() == 1))
           d = &segs.back().back();
-        if (d) *d = {seg_addr[0], 16, (chance(0.5) ? SGL_SEGMENT : SGL_LAST) << 4};
+        if (d) *d = {UNREACHED_SEGMENT, 16, (chance(0.5) ? SGL_SEGMENT : SGL_LAST) << 4};
         intent = ST_SGL_SEG_INVALID;
         break;
       case F::DATA_ADDRESS:
@@ -902,12 +909,26 @@ class Env {
         host.mem.wr32(a + 8, e.len);
         host.mem.wr32(a + 12, (uint32_t)e.id << 24 | (uint32_t)urand(0, 0xffffff));
       }
+
+    for (size_t s_ = 0; s_ < segs.size(); s_++) place_decoys(seg_addr[s_], seg_addr[s_] + 16 * segs[s_].size());
     c.dw[6] = (uint32_t)sgl1.addr;
     c.dw[7] = (uint32_t)(sgl1.addr >> 32);
     c.dw[8] = sgl1.len;
     c.dw[9] = (uint32_t)sgl1.id << 24 | (uint32_t)urand(0, 0xffffff);
     c.index_pieces();
     return placed;
+  }
+
+  // A segment read may cover the 16 bytes on either side of a segment. We
+  // put a good data block there that points outside every region, so any
+  // use of it fails a host check.
+  void place_decoys(uint64_t start, uint64_t end) {
+    for (auto [a, covered] : {std::pair{start - 16, (start & 16) != 0}, std::pair{end, (end & 16) != 0}}) {
+      if (!covered) continue;
+      host.mem.wr64(a, DECOY_ADDRESS);
+      host.mem.wr32(a + 8, DECOY_LENGTH);
+      host.mem.wr32(a + 12, (uint32_t)SGL_DATA << 28);
+    }
   }
 
   // Read or write of nlb+1 blocks
@@ -1642,6 +1663,7 @@ class Env {
                  s.rung_tail);
       }
       s.last_sqe_ar = now;
+      kept_id(r, false);
       if (on_sqe_read) on_sqe_read(q, n, now);
       if (s.db_waiting) {
         s.db_latency.push_back(now - s.db_cycle);
@@ -1652,10 +1674,12 @@ class Env {
     TB_CHECK(q == -1, "host read %" PRIx64 " in the SQ region outside every SQ", r.addr);
     if (r.addr >= LIST_REGION && r.addr < LIST_REGION + REGION_SIZE) {
       TB_CHECK(page_owner_.count(r.addr & ~4095ull), "PRP list read %" PRIx64 " of no outstanding command", r.addr);
+      kept_id(r, false);
       return;
     }
     if (r.addr >= SGL_REGION && r.addr < SGL_REGION + REGION_SIZE) {
       check_segment_read(r);
+      kept_id(r, true);
       return;
     }
     if (r.addr >= DATA_REGION && r.addr < DATA_REGION + REGION_SIZE) {
@@ -1666,6 +1690,28 @@ class Env {
       return;
     }
     fail("host read %" PRIx64 " outside every region", r.addr);
+  }
+
+  // Segment reads go out on the kept read IDs, which the SQE and PRP list
+  // reads use. A segment read may come before the first SQE or PRP list read
+  // on its ID, so the second rule is checked at the end of the test. Only
+  // sgl_segment_ids turns this on, because the design breaks the rule on
+  // every SGL command and would hide the other findings of the SGL tests.
+  bool check_read_ids = false;
+  std::set<unsigned> queue_read_ids_, segment_read_ids_;
+  void kept_id(const HostRead& r, bool segment) {
+    if (!check_read_ids) return;
+    if (!segment) {
+      queue_read_ids_.insert(r.id);
+      return;
+    }
+    if (segment_read_ids_.insert(r.id).second && segment_read_ids_.size() == PortRules::KEPT_IDS + 1)
+      fail("SGL segment reads use %zu read IDs, ID %u at %" PRIx64 " the last, above the %u kept",
+           segment_read_ids_.size(), r.id, r.addr, PortRules::KEPT_IDS);
+  }
+  void check_segment_ids() const {
+    for (unsigned id : segment_read_ids_)
+      TB_CHECK(queue_read_ids_.count(id), "SGL segment reads use read ID %u, which no SQE or PRP list read used", id);
   }
 
   // A segment read covers whole beats of one segment that the walk reaches,
@@ -2230,6 +2276,7 @@ class Env {
              host.writes_outstanding());
     TB_CHECK(be.idle(), "back end has %zu descriptors unanswered", be.outstanding());
     TB_CHECK(buf.idle(), "buffer transactions left open");
+    check_segment_ids();
     co_await coal_settle();
     if (strict_msix) {
       // A message may still wait behind a held AWREADY or B, so the 200

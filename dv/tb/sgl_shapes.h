@@ -157,6 +157,7 @@ inline void lay_sgl(Env& env, Cmd& c, const SglShape& s, SglPlace* place) {
       env.host.mem.wr32(a + 8, segs[g][p].len);
       env.host.mem.wr32(a + 12, (uint32_t)segs[g][p].id << 24 | (uint32_t)urand(0, 0xffffff));
     }
+    env.place_decoys(at_addr[g], at_addr[g] + 16 * segs[g].size());
     if (place) place->segments.push_back({at_addr[g], (uint32_t)(16 * segs[g].size())});
   }
   Desc sgl1 = pointer(0);

@@ -248,6 +248,17 @@ static Task<> fault_cases(Env& env, const std::vector<FaultCase>& cases) {
         o.garbage = 4;
       // Late faults sit in a chunk after the first, so earlier chunks move
       unsigned nlb = k.at == SglAt::LATE ? (unsigned)urand(31, 95) : (unsigned)urand(7, 31);
+
+      // A Segment descriptor fault in the first segment of a chain needs a
+      // transfer longer than a whole segment of data blocks. A shorter one
+      // may fit in one segment, or end before the descriptor, and the fault
+      // then has no place.
+      bool pointer = k.fault == SglFault::SEG_ZERO || k.fault == SglFault::SEG_LENGTH ||
+                     k.fault == SglFault::SEG_ADDRESS;
+      if (pointer && k.at == SglAt::FIRST && k.layout == SglOpts::CHAIN) {
+        size_t held = o.chain_every * o.max_block;
+        nlb = (unsigned)urand(std::max<size_t>(7, held / env.ns[0].bs()), 31);
+      }
       auto c = env.make_rw(write, 1, lba, nlb, o);
       char what[96];
       std::snprintf(what, sizeof what, "%s fault %d in %s", write ? "write" : "read", (int)k.fault, AT[(int)k.at]);
@@ -258,6 +269,20 @@ static Task<> fault_cases(Env& env, const std::vector<FaultCase>& cases) {
       co_await env.wait_done(c);
       expect_status(c, what);
       TB_CHECK(c->status == (unsigned)c->sgl_intent, "%s: status %03x, expected %03x", what, c->status, c->sgl_intent);
+
+      // The chunks ahead of the one that needs the faulty descriptor are
+      // dispatched and finish, so a write has put their data on the media
+      size_t before = c->sgl_fault_at / 4096;
+      if (c->status == (unsigned)c->sgl_intent && c->alt_status.empty()) {
+        TB_CHECK(c->descs >= before, "%s: %u chunks dispatched, expected at least the %zu ahead of the fault", what,
+                 c->descs, before);
+        unsigned bs = env.ns[0].bs();
+        for (size_t i = 0; write && i < 4096 * before; i++)
+          if (env.be.block(0, lba + i / bs)[i % bs] != c->wdata[i]) {
+            fail("%s: media byte %zu ahead of the fault not written", what, i);
+            break;
+          }
+      }
       if (k.at == SglAt::LATE && !write)
         note("%s: %llu data bytes written before the fault at transfer byte %zu", what,
              (unsigned long long)env.host_bytes_to(*c), c->sgl_fault_at);
@@ -320,6 +345,165 @@ TB_TEST(sgl_segment_read_errors) {
     co_await env.wait_done(c);
     expect_status(c, "failed read past the needed descriptors");
     note("failed read past the needed descriptors: status %03x", c->status);
+  }
+  co_await env.drain();
+}
+
+// One spoiled SGL command, with the status the table of SGL errors gives
+struct OrderCase {
+  const char* what;
+  unsigned want;
+  std::function<void(Env&, Cmd&)> spoil;
+};
+
+// Descriptor k of the first segment
+static void put_desc(Env& env, const Cmd& c, unsigned k, uint64_t addr, uint32_t len, unsigned id) {
+  uint64_t a = c.prp1() + 16 * k;
+  env.host.mem.wr64(a, addr);
+  env.host.mem.wr32(a + 8, len);
+  env.host.mem.wr32(a + 12, id << 24);
+}
+
+static void fail_block_of(Env& env, const Cmd& c, unsigned k) {
+  uint64_t block = (c.prp1() + 16 * k) & ~511ull;
+  env.host.bad_blocks[block] = HResp::POISON;
+  env.ref.bad_blocks.insert(block);
+}
+
+// A descriptor that fails several checks takes the status of the first, and
+// of several faulty descriptors the first in walk order decides. Each case
+// spoils a good list after it is built, and the expected status comes from
+// the table of SGL errors.
+TB_TEST(sgl_check_order) {
+  if (!co_await bringup(env, 1, 64)) co_return;
+  auto data = [](Env& env, const Cmd& c, unsigned k) {
+    uint64_t a = c.prp1() + 16 * k;
+    return std::pair{env.host.mem.rd64(a), env.host.mem.rd32(a + 8)};
+  };
+  const std::vector<OrderCase> cases = {
+      {"SGL1 Last Segment of subtype 1 and length 0", ST_SGL_TYPE,
+       [](Env&, Cmd& c) {
+         c.dw[8] = 0;
+         c.dw[9] = (SGL_LAST << 4 | 1) << 24;
+       }},
+      {"SGL1 of type Eh at an address off 16 bytes", ST_SGL_TYPE,
+       [](Env&, Cmd& c) {
+         c.dw[6] += 8;
+         c.dw[9] = 0xe0u << 24;
+       }},
+      {"Segment inside a segment, of length 0 at an address off 16 bytes", ST_SGL_COUNT,
+       [&](Env& env, Cmd& c) { put_desc(env, c, 0, UNREACHED_SEGMENT + 4, 0, SGL_SEGMENT << 4); }},
+      {"Last Segment of subtype 2 inside a segment", ST_SGL_TYPE,
+       [&](Env& env, Cmd& c) { put_desc(env, c, 0, UNREACHED_SEGMENT + 1, 6, SGL_LAST << 4 | 2); }},
+      {"short first data block, then one of type Fh", ST_SGL_LENGTH,
+       [&](Env& env, Cmd& c) {
+         auto [a, n] = data(env, c, 0);
+         put_desc(env, c, 0, a, n - 2, SGL_DATA << 4);
+         put_desc(env, c, 1, data(env, c, 1).first, data(env, c, 1).second, 0xf0);
+       }},
+      {"first data block of type Fh, then one at an odd address", ST_SGL_TYPE,
+       [&](Env& env, Cmd& c) {
+         auto [a, n] = data(env, c, 0);
+         put_desc(env, c, 0, a, n, 0xf0);
+         put_desc(env, c, 1, data(env, c, 1).first + 2, data(env, c, 1).second, SGL_DATA << 4);
+       }},
+      {"odd data block length, then a failed segment read", ST_SGL_LENGTH,
+       [&](Env& env, Cmd& c) {
+         auto [a, n] = data(env, c, 1);
+         put_desc(env, c, 1, a, n + 1, SGL_DATA << 4);
+         fail_block_of(env, c, 100);
+       }},
+      {"failed segment read, then an odd data block length", ST_DATA_XFER,
+       [&](Env& env, Cmd& c) {
+         auto [a, n] = data(env, c, 100);
+         put_desc(env, c, 100, a, n + 1, SGL_DATA << 4);
+         fail_block_of(env, c, 1);
+       }},
+  };
+
+  // Segments of 128 descriptors, so that descriptor 100 sits in a later 512-byte block
+  uint64_t lba = 0;
+  for (const OrderCase& k : cases) {
+    for (bool write : {false, true}) {
+      SglOpts o = layout(SglOpts::SEGMENT, 64, 64);
+      auto c = env.make_rw(write, 1, lba, 15, o);
+      char what[112];
+      std::snprintf(what, sizeof what, "%s %s", write ? "write" : "read", k.what);
+      TB_CHECK((c->dw[9] >> 28) == SGL_LAST && c->dw[8] == 128 * 16, "test bug: %s is not built on one segment of 128 descriptors", what);
+      k.spoil(env, *c);
+      c->sgl_intent = -1;
+      env.submit(1, c);
+      TB_CHECK(c->exp_status == k.want, "test bug: model gives %03x for %s, the table %03x", c->exp_status, what,
+               k.want);
+      co_await env.wait_done(c);
+      expect_status(c, what);
+      TB_CHECK(c->status == k.want, "%s: status %03x, expected %03x", what, c->status, k.want);
+      lba += 64;
+    }
+  }
+  co_await env.drain();
+}
+
+// Data block lengths with high bits set, and MPTR not zero. Each length is
+// at least what the transfer needs, and its bits below the top one describe
+// less, so a length field cut short makes the list too short.
+TB_TEST(sgl_long_lengths) {
+  if (!co_await bringup(env, 1, 64)) co_return;
+  uint64_t lba = 0;
+  for (unsigned i = 0; i < 24; i++) {
+    bool write = i & 1, single = i % 4 < 2;
+    unsigned nlb = (unsigned)urand(0, 63);
+    SglOpts o = single ? layout(SglOpts::BLOCK, 0, 0) : layout(SglOpts::SEGMENT, 512, 8192);
+    auto c = env.make_rw(write, 1, lba, nlb, o);
+    unsigned bit = (unsigned)urand(17, 31);
+    uint32_t top = 1u << bit;
+    if (single) {
+      c->dw[8] = top | 4 * (uint32_t)urand(0, (c->len - 1) / 4);
+    } else {
+      // The data block that holds the last transfer byte
+      uint64_t at = 0, a = c->prp1();
+      for (;; a += 16) {
+        uint32_t n = env.host.mem.rd32(a + 8);
+        if (at + n >= c->len) break;
+        at += n;
+      }
+      size_t needed = c->len - at;
+      env.host.mem.wr32(a + 8, top | 4 * (uint32_t)urand(0, (needed - 1) / 4));
+    }
+    c->dw[4] = (uint32_t)urand(0, ~0u);
+    c->dw[5] = (uint32_t)urand(0, ~0u);
+    char what[80];
+    std::snprintf(what, sizeof what, "%s of %zu bytes, length bit %u", write ? "write" : "read", c->len, bit);
+    env.submit(1, c);
+    TB_CHECK(c->exp_status == ST_OK, "test bug: model gives %03x for %s", c->exp_status, what);
+    co_await env.wait_done(c);
+    expect_status(c, what);
+    lba += 64;
+  }
+  co_await env.drain();
+}
+
+// Segment reads of every layout, on the read IDs kept for SQE and PRP list reads
+TB_TEST(sgl_segment_ids) {
+  if (!co_await bringup(env, 2, 64)) co_return;
+  env.check_read_ids = true;
+  std::vector<CmdP> cmds;
+  for (unsigned i = 0; i < 32; i++) {
+    SglOpts o = layout(i % 2 ? SglOpts::SEGMENT : SglOpts::CHAIN, 64, 4096);
+    o.chain_every = (unsigned)urand(2, 16);
+    cmds.push_back(env.submit(1 + i % 2, env.make_rw(i % 4 < 2, 1, 256 * i, (unsigned)urand(7, 127), o)));
+    if (i % 8 == 7)
+      for (auto& c : cmds) co_await env.wait_done(c);
+  }
+
+  // PRP commands as well, so the kept IDs carry PRP list reads too
+  for (unsigned i = 0; i < 8; i++) {
+    cmds.push_back(env.submit(1, env.make_rw(i % 2, 1, 16384 + 256 * i, 63)));
+    co_await env.wait_done(cmds.back());
+  }
+  for (auto& c : cmds) {
+    co_await env.wait_done(c);
+    expect_status(c, "SGL or PRP command");
   }
   co_await env.drain();
 }

@@ -271,11 +271,12 @@ static Task<> fault_cases(Env& env, const std::vector<FaultCase>& cases) {
       TB_CHECK(c->status == (unsigned)c->sgl_intent, "%s: status %03x, expected %03x", what, c->status, c->sgl_intent);
 
       // The chunks ahead of the one that needs the faulty descriptor are
-      // dispatched and finish, so a write has put their data on the media
+      // dispatched and finish, so a write has put their data on the media.
+      // The chunk the error ends sends no descriptor, and no later one goes.
       size_t before = c->sgl_fault_at / 4096;
       if (c->status == (unsigned)c->sgl_intent && c->alt_status.empty()) {
-        TB_CHECK(c->descs >= before, "%s: %u chunks dispatched, expected at least the %zu ahead of the fault", what,
-                 c->descs, before);
+        TB_CHECK(c->descs == before, "%s: %u chunks dispatched, expected the %zu ahead of the fault", what, c->descs,
+                 before);
         unsigned bs = env.ns[0].bs();
         for (size_t i = 0; write && i < 4096 * before; i++)
           if (env.be.block(0, lba + i / bs)[i % bs] != c->wdata[i]) {

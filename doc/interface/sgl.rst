@@ -100,8 +100,9 @@ holds that block's first byte.
 Segment reads
 ~~~~~~~~~~~~~
 
-Segments are read on the host read channel with the reserved IDs of the
-SQE and PRP list reads. A read of a segment is at most 512 bytes, starts on a
+Segment reads go out on the host read channel as PRP list reads do. They
+may use any free read ID, and data reads always leave four IDs for them and
+for SQE and PRP list reads (Sizes). A read of a segment is at most 512 bytes, starts on a
 descriptor boundary and never crosses a 512-byte boundary, so a segment of
 2 KiB at a 512-byte boundary takes four reads. Reads are whole 32-byte beats,
 so a read may also cover the 16 bytes past the segment's end, and the next

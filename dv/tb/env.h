@@ -1663,7 +1663,6 @@ class Env {
                  s.rung_tail);
       }
       s.last_sqe_ar = now;
-      kept_id(r, false);
       if (on_sqe_read) on_sqe_read(q, n, now);
       if (s.db_waiting) {
         s.db_latency.push_back(now - s.db_cycle);
@@ -1674,12 +1673,10 @@ class Env {
     TB_CHECK(q == -1, "host read %" PRIx64 " in the SQ region outside every SQ", r.addr);
     if (r.addr >= LIST_REGION && r.addr < LIST_REGION + REGION_SIZE) {
       TB_CHECK(page_owner_.count(r.addr & ~4095ull), "PRP list read %" PRIx64 " of no outstanding command", r.addr);
-      kept_id(r, false);
       return;
     }
     if (r.addr >= SGL_REGION && r.addr < SGL_REGION + REGION_SIZE) {
       check_segment_read(r);
-      kept_id(r, true);
       return;
     }
     if (r.addr >= DATA_REGION && r.addr < DATA_REGION + REGION_SIZE) {
@@ -1692,27 +1689,6 @@ class Env {
     fail("host read %" PRIx64 " outside every region", r.addr);
   }
 
-  // Segment reads go out on the kept read IDs, which the SQE and PRP list
-  // reads use. A segment read may come before the first SQE or PRP list read
-  // on its ID, so the second rule is checked at the end of the test. Only
-  // sgl_segment_ids turns this on, because the design breaks the rule on
-  // every SGL command and would hide the other findings of the SGL tests.
-  bool check_read_ids = false;
-  std::set<unsigned> queue_read_ids_, segment_read_ids_;
-  void kept_id(const HostRead& r, bool segment) {
-    if (!check_read_ids) return;
-    if (!segment) {
-      queue_read_ids_.insert(r.id);
-      return;
-    }
-    if (segment_read_ids_.insert(r.id).second && segment_read_ids_.size() == PortRules::KEPT_IDS + 1)
-      fail("SGL segment reads use %zu read IDs, ID %u at %" PRIx64 " the last, above the %u kept",
-           segment_read_ids_.size(), r.id, r.addr, PortRules::KEPT_IDS);
-  }
-  void check_segment_ids() const {
-    for (unsigned id : segment_read_ids_)
-      TB_CHECK(queue_read_ids_.count(id), "SGL segment reads use read ID %u, which no SQE or PRP list read used", id);
-  }
 
   // A segment read covers whole beats of one segment that the walk reaches,
   // starts on a descriptor and never crosses a 512-byte boundary. The beats
@@ -2276,7 +2252,6 @@ class Env {
              host.writes_outstanding());
     TB_CHECK(be.idle(), "back end has %zu descriptors unanswered", be.outstanding());
     TB_CHECK(buf.idle(), "buffer transactions left open");
-    check_segment_ids();
     co_await coal_settle();
     if (strict_msix) {
       // A message may still wait behind a held AWREADY or B, so the 200

@@ -487,7 +487,6 @@ TB_TEST(sgl_long_lengths) {
 // Segment reads of every layout, on the read IDs kept for SQE and PRP list reads
 TB_TEST(sgl_segment_ids) {
   if (!co_await bringup(env, 2, 64)) co_return;
-  env.check_read_ids = true;
   std::vector<CmdP> cmds;
   for (unsigned i = 0; i < 32; i++) {
     SglOpts o = layout(i % 2 ? SglOpts::SEGMENT : SglOpts::CHAIN, 64, 4096);

@@ -18,6 +18,22 @@ static size_t pick_size(unsigned i) {
   return sizes[i % 8];
 }
 
+// Each segment costs one host round trip, and the walker follows one
+// command's list at a time, so tiny blocks on short chains can take millions
+// of cycles for a handful of commands. We cut the transfer to about 32
+// descriptors per allowed trip and lengthen the chain so that the mean layout
+// needs no more than `trips` segment reads and `trips` window refills.
+static unsigned fit_trips(SglOpts& o, unsigned nlb, size_t lba_bytes, unsigned trips) {
+  if (o.layout == SglOpts::BLOCK) return nlb;
+  double mean = (1.0 - o.zero_blocks) * double(o.min_block + o.max_block) / 2.0;
+  double descs_per_lba = double(lba_bytes) / std::min(mean, double(lba_bytes));
+  unsigned most_lbas = std::max(1u, unsigned(32.0 * trips / descs_per_lba));
+  nlb = std::min(nlb, most_lbas - 1);
+  unsigned descs = unsigned(double(nlb + 1) * descs_per_lba);
+  o.chain_every = std::max(o.chain_every, descs / trips + 2);
+  return nlb;
+}
+
 // Write with one layout and read back with another, both judged by the model
 static Task<> write_read(Env& env, unsigned q, unsigned nsid, uint64_t lba, unsigned nlb, const SglOpts& w,
                          const SglOpts& r) {
@@ -119,7 +135,7 @@ TB_TEST(sgl_chained) {
 
 // Blocks from one dword to beyond a page, across chunk and page ends, with
 // zero-length blocks among them
-TB_TEST(sgl_block_sizes) {
+static Task<> block_sizes(Env& env, unsigned trips) {
   if (!co_await bringup(env, 4, 64)) co_return;
   std::vector<CmdP> cmds;
   for (unsigned round = 0; round < 3; round++) {
@@ -130,6 +146,7 @@ TB_TEST(sgl_block_sizes) {
       o.zero_blocks = 0.1;
       unsigned nsid = chance(0.25) ? 2 : 1;
       unsigned nlb = nsid == 2 ? (unsigned)urand(0, 15) : (unsigned)urand(0, 127);
+      if (trips) nlb = fit_trips(o, nlb, nsid == 2 ? 4096 : 512, trips);
       cmds.push_back(env.submit(1 + i % 4, env.make_rw(round != 1, nsid, 256 * i, nlb, o)));
     }
     for (auto& c : cmds) co_await env.wait_done(c);
@@ -138,6 +155,11 @@ TB_TEST(sgl_block_sizes) {
   }
   co_await env.drain();
 }
+
+TB_TEST(sgl_block_sizes) { co_await block_sizes(env, 16); }
+
+// The same lists without the bound on segment reads
+TB_TEST(sgl_block_sizes_unbounded) { co_await block_sizes(env, 0); }
 
 // A chunk made of 4-byte blocks, 1,024 records' worth of host segments
 TB_TEST(sgl_small_blocks) {
@@ -185,7 +207,7 @@ TB_TEST(sgl_dsm) {
 }
 
 // PRP and SGL commands interleaved on the same queues
-TB_TEST(sgl_prp_mix) {
+static Task<> prp_mix(Env& env, unsigned trips) {
   if (!co_await bringup(env, 4, 32)) co_return;
   auto pool = std::make_shared<LbaPool>(1ull << 22);
   unsigned inflight = 0, sent = 0, sgl = 0;
@@ -205,7 +227,7 @@ TB_TEST(sgl_prp_mix) {
       o.chain_every = chance(0.5) ? 256 : (unsigned)urand(2, 16);
       o.zero_blocks = chance(0.3) ? 0.1 : 0.0;
       if (chance(0.3)) o.extra_bytes = 4 * urand(1, 2048);
-      c = env.make_rw(write, 1, lba, blocks - 1, o);
+      c = env.make_rw(write, 1, lba, trips ? fit_trips(o, blocks - 1, 512, trips) : blocks - 1, o);
       sgl++;
     } else {
       PrpOpts o;
@@ -226,6 +248,11 @@ TB_TEST(sgl_prp_mix) {
   std::printf("FIGURE sgl_prp_mix: %u commands, %u with an SGL\n", sent, sgl);
   co_await env.drain();
 }
+
+TB_TEST(sgl_prp_mix) { co_await prp_mix(env, 8); }
+
+// The same mix without the bound on segment reads
+TB_TEST(sgl_prp_mix_unbounded) { co_await prp_mix(env, 0); }
 
 struct FaultCase {
   SglFault fault;

@@ -278,7 +278,7 @@ violation at a port. The results above are those of release 1.0.
 | An Abort matches a command only at decode or before its next chunk, so a command whose chunks are all at the back end is not aborted and the slot closes as not aborted. | Abort is best effort. A cancel-one is sent only for a command that still had chunks to dispatch. |
 | A coalescing timer can fire up to 512 ticks late with a very small COAL_TICK and a stalled host. | Stamps are 9 bits. |
 | Two mutant proofs are not eqy or mcy runs: m07 uses Yosys equivalence passes at the `TN_SMALL` sizes, and m08 and m30 a SymbiYosys miter under the read channel rules. | eqy cuts at every matched flop, and the m07 fault is masked by a second flop (the partition of `irq_valid_o` fails there). eqy takes no assumptions, which m08 and m30 need. |
-| SGL commands of random block sizes stop making progress (`sgl_block_sizes` and `sgl_prp_mix` at every suite seed, `mix_random` seed 2018). | Not yet diagnosed. The runs pass their cycle limit with commands outstanding. The other SGL tests pass. |
+| A chained SGL costs one host round trip per segment, and the SGL walker follows only the head command's chain while it waits, so lists of tiny data blocks on short chains move slowly and hold up the commands behind them. | The architecture accepts one round trip per segment, but not the lack of overlap between commands. `sgl_block_sizes_unbounded` and `sgl_prp_mix_unbounded` (blocks from 4 bytes, chains every 2 to 64 descriptors) need 2.5 to 4.8 million cycles and fail at the 2,000,000-cycle limit at every suite seed, as does `mix_random` seed 2018 (2,213,708 cycles). Every check passed when those runs were given more cycles. `sgl_block_sizes` and `sgl_prp_mix` run the same lists with the segment reads of each list bounded, and pass. |
 | The read beat buffers of tn_hif take 55 register-file macros (32 KiB for tn_dma alone). | Data reads must cover 1,000 cycles of host latency at full rate with R never held, so tn_dma's buffer holds all 64 reads of 16 beats. |
 | Host-to-buffer moves at a PRP1 offset that is not a multiple of 32 bytes run at 0.94 host beats a cycle, against 1.000 aligned (`test`, unit dma/h2c_rate_offset at offsets 4, 12, 20 and 28). | A read that ends inside a chunk shares its last buffer beat with the next read, and each writes its own part, so a 4 KiB chunk at offset 4 takes 136 buffer W beats for 129 host beats. That is still about 14.5 GB/s at 480 MHz. |
 | Under weighted round robin the shares follow the weights over many rounds, not within each round. | Entries that tn_sqf could not reserve go back to their class as a refund, and a refund that arrives after the credits were reloaded counts in the next round. A refund to a class with nothing pending is lost at the reload. |

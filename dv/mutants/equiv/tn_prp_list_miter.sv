@@ -15,6 +15,7 @@ module tn_prp_list_miter
     input haddr_t    walk_prp2_i,
     input kidx_t     walk_lastk_i,
     input logic      walk_more_i,
+    input logic      hold_i,
     input logic      hrd_ready_i,
     input logic      hrdb_valid_i,
     input hrd_beat_t hrdb_i
@@ -66,6 +67,7 @@ module tn_prp_list_miter
       .walk_prp2_i    (walk_prp2_i),
       .walk_lastk_i   (walk_lastk_i),
       .walk_more_i    (walk_more_i),
+      .hold_i         (hold_i),
       .walk_err_o     (gold_out.walk_err),
       .walk_err_k_o   (gold_out.walk_err_k),
       .ctx_reading_o  (gold_out.ctx_reading),
@@ -102,6 +104,7 @@ module tn_prp_list_miter
       .walk_prp2_i    (walk_prp2_i),
       .walk_lastk_i   (walk_lastk_i),
       .walk_more_i    (walk_more_i),
+      .hold_i         (hold_i),
       .walk_err_o     (gate_out.walk_err),
       .walk_err_k_o   (gate_out.walk_err_k),
       .ctx_reading_o  (gate_out.ctx_reading),
@@ -192,17 +195,17 @@ module tn_prp_list_miter
         && (u_gold.hrd_q == u_gate.hrd_q) && (u_gold.issue_read_q == u_gate.issue_read_q)
         && (u_gold.issue_num_q == u_gate.issue_num_q)
         && (u_gold.issue_chain_q == u_gate.issue_chain_q)
-        && (u_gold.read_valid_q == u_gate.read_valid_q)
+        && (u_gold.u_rtab.valid_q == u_gate.u_rtab.valid_q)
         && (u_gold.read_chain_q == u_gate.read_chain_q)
         && (u_gold.b1_valid_q == u_gate.b1_valid_q) && (u_gold.b1_data_q == u_gate.b1_data_q)
-        && (u_gold.b1_read_q == u_gate.b1_read_q) && (u_gold.b1_last_q == u_gate.b1_last_q)
+        && (u_gold.b1_read_q == u_gate.b1_read_q) && (u_gold.u_rtab.beat_last_o == u_gate.u_rtab.beat_last_o)
         && (u_gold.b1_bad_q == u_gate.b1_bad_q) && (u_gold.b1_beat_q == u_gate.b1_beat_q);
     for (int i = 0; i < int'(READS); i++) begin
       same_state = same_state && (u_gold.read_ctx_q[i] == u_gate.read_ctx_q[i])
           && (u_gold.read_k_q[i] == u_gate.read_k_q[i])
           && (u_gold.read_lane_q[i] == u_gate.read_lane_q[i])
           && (u_gold.read_num_q[i] == u_gate.read_num_q[i])
-          && (u_gold.read_beat_q[i] == u_gate.read_beat_q[i]);
+          && (u_gold.u_rtab.count_q[i] == u_gate.u_rtab.count_q[i]);
     end
   end
 
@@ -241,30 +244,30 @@ module tn_prp_list_miter
 
   // The chain pointer is loaded in the cycle after the chain read ends,
   // unless the walker is stopped
-  assign chain_used = (u_gold.walk_state_q == W_CHAIN) && !u_gold.read_valid_q[chain_read]
+  assign chain_used = (u_gold.walk_state_q == W_CHAIN) && !u_gold.u_rtab.valid_q[chain_read]
       && !walk_stop_i;
 
   // Read table, list beat stage and host reads agree
   always_comb begin
-    tables_ok = (u_gold.read_valid_q == (outstanding_q | ((u_gold.b1_valid_q && u_gold.b1_last_q) ?
+    tables_ok = (u_gold.u_rtab.valid_q == (outstanding_q | ((u_gold.b1_valid_q && u_gold.u_rtab.beat_last_o) ?
         (READS'(1) << u_gold.b1_read_q) : '0)));
     for (int i = 0; i < int'(READS); i++) begin
       if (outstanding_q[i]) begin
-        tables_ok = tables_ok && (u_gold.read_beat_q[i] == 4'(count_q[i])) && (count_q[i] <= len_q[i]);
+        tables_ok = tables_ok && (u_gold.u_rtab.count_q[i] == 4'(count_q[i])) && (count_q[i] <= len_q[i]);
       end else begin
-        tables_ok = tables_ok && (u_gold.read_beat_q[i] == '0);
+        tables_ok = tables_ok && (u_gold.u_rtab.count_q[i] == '0);
       end
-      if (u_gold.read_valid_q[i]) begin
+      if (u_gold.u_rtab.valid_q[i]) begin
         tables_ok = tables_ok &&
             fits(u_gold.read_lane_q[i], u_gold.read_num_q[i], u_gold.read_chain_q[i]) && (
             len_q[i] == beats(u_gold.read_lane_q[i], u_gold.read_num_q[i], u_gold.read_chain_q[i]));
       end
     end
     if (u_gold.b1_valid_q) begin
-      tables_ok = tables_ok && u_gold.read_valid_q[u_gold.b1_read_q]
-          && (u_gold.b1_last_q == (4'(u_gold.b1_beat_q) == 4'(len_q[u_gold.b1_read_q])))
-          && (u_gold.b1_last_q != outstanding_q[u_gold.b1_read_q]);
-      if (!u_gold.b1_last_q) begin
+      tables_ok = tables_ok && u_gold.u_rtab.valid_q[u_gold.b1_read_q]
+          && (u_gold.u_rtab.beat_last_o == (4'(u_gold.b1_beat_q) == 4'(len_q[u_gold.b1_read_q])))
+          && (u_gold.u_rtab.beat_last_o != outstanding_q[u_gold.b1_read_q]);
+      if (!u_gold.u_rtab.beat_last_o) begin
         tables_ok = tables_ok && (4'(count_q[u_gold.b1_read_q]) == u_gold.b1_beat_q + 4'd1);
       end
     end
@@ -303,14 +306,14 @@ module tn_prp_list_miter
       assert (u_gold.walk_state_q == W_IDLE || u_gold.walk_q != tail_i);
       assert (tables_ok);
       assert (!chain_used || u_gold.chain_ptr_q[PAGE_SHIFT-1:0] == '0);
-      if (u_gold.walk_state_q == W_CHAIN && u_gold.read_valid_q[chain_read]) begin
+      if (u_gold.walk_state_q == W_CHAIN && u_gold.u_rtab.valid_q[chain_read]) begin
         assert (u_gold.read_chain_q[chain_read] && u_gold.read_ctx_q[chain_read] == walk_idx);
       end
       if (u_gold.walk_state_q == W_RUN || u_gold.walk_state_q == W_ISSUE) begin
         assert (u_gold.read_addr_q[2:0] == '0);
       end
       if (u_gold.walk_state_q == W_ISSUE) begin
-        assert (!u_gold.read_valid_q[issue_read] && !outstanding_q[issue_read]
+        assert (!u_gold.u_rtab.valid_q[issue_read] && !outstanding_q[issue_read]
             && u_gold.hrd_q.addr == u_gold.read_addr_q
             && u_gold.hrd_q.ctx == rctx_t'(issue_read)
             && fits(u_gold.read_addr_q[4:3], u_gold.issue_num_q, u_gold.issue_chain_q) &&

@@ -259,6 +259,37 @@ synth` times the full design with no failing endpoint, `gl_reset_check` and
 no data corruption, hang, lost or duplicated completion or protocol
 violation at a port. The results above are those of release 1.0.
 
+## SGL data pointers
+
+SGL data pointers came after release 1.0. The SGL walker is a submodule of
+tn_prp beside the PRP list walker, tn_cmd sends each SGL record as one piece
+of its chunk, and tn_dma keeps the further pieces of a slot-to-host chunk in
+a pool of 512 (Interface specification, SGL data pointers and Chunk pieces).
+The release 1.0 results above are those of the release 1.0 RTL. The figures
+below come from the RTL with SGL.
+
+| figure | measured | target | make target (test) |
+| --- | --- | --- | --- |
+| host W beats carrying payload, 128 KiB SGL reads at QD 64, one segment of page-sized data blocks | 100.0% of cycles | at least 88% of W beats | `test` (perf_sgl_read_128k) |
+| host R beats carrying payload, 128 KiB SGL writes of the same layout | 99.6% of cycles | at least 85% of R beats | `test` (perf_sgl_write_128k) |
+| cycles per command, 512-byte random SGL reads over 64 queues, SGL1 a single data block | 38.2 | one command every 40 cycles, sustained | `test` (perf_sgl_rand_512) |
+| 4 KiB SGL reads of sixty-four 64-byte data blocks, depth 32 | 10.0 chunks per 10,000 cycles | none | `test` (perf_sgl_small_blocks) |
+| PRP figures on the same RTL (128 KiB reads, 128 KiB writes, 512-byte reads) | 100.0%, 99.8%, 38.2 cycles | as above | `test` (perf_read_128k, perf_write_128k, perf_rand_512) |
+| RTL line and branch coverage | CI_LINES, CI_BRANCHES | 90% of lines and branches | `coverage` |
+| cover points hit | CI_COVER | all | `coverage` |
+| SymbiYosys tasks | CI_FORMAL | the first three invariants proved | `formal` |
+| mutants killed or proved equivalent | CI_MUTANTS | at most two waived | `mutants` |
+| tn_regs layout (cells, area, nets, DRC, setup WC and BC, hold WC and BC) | 5,375, 627 um2, 5,313, 0, +646.0 and +722.6 ps, +72.8 and +26.5 ps | no violation | `pnr` (pnr-regs) |
+
+Not yet done for this feature: `make synth` and `gl_reset_check` on the
+full design with SGL, `gl_test` (which now also runs one SGL Write and one
+SGL Read) on that netlist, and `make pnr` of tn_prp, the tn_cmd parts
+cmd_prep and cmd_core, and the three tn_dma parts, whose RTL changed.
+`make -C syn synth-prp` gives 42,544 cells for tn_prp with the SGL walker
+(26,372 before) and no failing endpoint, which is past the 40,000 cells at
+which a unit is laid out at reduced sizes or in parts. So no release is
+named after 1.0 yet.
+
 ## Known issues
 
 | issue | reason |

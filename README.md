@@ -274,12 +274,14 @@ below come from the RTL with SGL.
 | host R beats carrying payload, 128 KiB SGL writes of the same layout | 99.6% of cycles | at least 85% of R beats | `test` (perf_sgl_write_128k) |
 | cycles per command, 512-byte random SGL reads over 64 queues, SGL1 a single data block | 38.2 | one command every 40 cycles, sustained | `test` (perf_sgl_rand_512) |
 | 4 KiB SGL reads of sixty-four 64-byte data blocks, depth 32 | 10.0 chunks per 10,000 cycles | none | `test` (perf_sgl_small_blocks) |
+| unit and top-level runs | 188 and 548 passed, 7 listed as known issues | | `test` |
 | PRP figures on the same RTL (128 KiB reads, 128 KiB writes, 512-byte reads) | 100.0%, 99.8%, 38.2 cycles | as above | `test` (perf_read_128k, perf_write_128k, perf_rand_512) |
-| RTL line and branch coverage | CI_LINES, CI_BRANCHES | 90% of lines and branches | `coverage` |
-| cover points hit | CI_COVER | all | `coverage` |
-| SymbiYosys tasks | CI_FORMAL | the first three invariants proved | `formal` |
-| mutants killed or proved equivalent | CI_MUTANTS | at most two waived | `mutants` |
+| RTL line and branch coverage | 98.8%, 98.4% | 90% of lines and branches | `coverage` |
+| cover points hit | 59 of 59 (12 new for SGL) | all | `coverage` |
+| SymbiYosys tasks | 28 of 28 pass, with `dma_pool_once` (every piece pool entry freed exactly once, bounded at 15 cycles), its cover and `cmd_piece_cover` new | the first three invariants proved | `formal` |
+| mutants killed or proved equivalent | 36 of 36 (31 killed, 5 proved), none waived, with m35 to m40 drawn on the SGL lines | at most two waived | `mutants` |
 | tn_regs layout (cells, area, nets, DRC, setup WC and BC, hold WC and BC) | 5,375, 627 um2, 5,313, 0, +646.0 and +722.6 ps, +72.8 and +26.5 ps | no violation | `pnr` (pnr-regs) |
+| tn_cmd part cmd_dec layout, reduced sizes (the same figures) | 11,852, 1,302 um2, 13,525, 0, +288.5 and +594.1 ps, +74.8 and +29.2 ps | no violation | `pnr` (pnr-cmd_dec) |
 
 Not yet done for this feature: `make synth` and `gl_reset_check` on the
 full design with SGL, `gl_test` (which now also runs one SGL Write and one

@@ -282,11 +282,12 @@ below come from the RTL with SGL.
 | mutants killed or proved equivalent | 36 of 36 (31 killed, 5 proved), none waived, with m35 to m40 drawn on the SGL lines | at most two waived | `mutants` |
 | tn_regs layout (cells, area, nets, DRC, setup WC and BC, hold WC and BC) | 5,375, 627 um2, 5,313, 0, +646.0 and +722.6 ps, +72.8 and +26.5 ps | no violation | `pnr` (pnr-regs) |
 | tn_cmd part cmd_dec layout, reduced sizes (the same figures) | 11,852, 1,302 um2, 13,525, 0, +288.5 and +594.1 ps, +74.8 and +29.2 ps | no violation | `pnr` (pnr-cmd_dec) |
+| tn_cmd part cmd_prep layout, reduced sizes (the same figures) | 12,898, 1,810 um2, 12,734, 0, +405.8 and +618.5 ps, +80.3 and +30.2 ps | no violation | `pnr` (pnr-cmd_prep) |
 
 Not yet done for this feature: `make synth` and `gl_reset_check` on the
 full design with SGL, `gl_test` (which now also runs one SGL Write and one
-SGL Read) on that netlist, and `make pnr` of tn_prp, the tn_cmd parts
-cmd_prep and cmd_core, and the three tn_dma parts, whose RTL changed.
+SGL Read) on that netlist, and `make pnr` of tn_prp, the tn_cmd part
+cmd_core and the three tn_dma parts, whose RTL changed.
 `make -C syn synth-prp` gives 42,544 cells for tn_prp with the SGL walker
 (26,372 before) and no failing endpoint, which is past the 40,000 cells at
 which a unit is laid out at reduced sizes or in parts. So no release is

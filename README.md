@@ -283,11 +283,13 @@ below come from the RTL with SGL.
 | tn_regs layout (cells, area, nets, DRC, setup WC and BC, hold WC and BC) | 5,375, 627 um2, 5,313, 0, +646.0 and +722.6 ps, +72.8 and +26.5 ps | no violation | `pnr` (pnr-regs) |
 | tn_cmd part cmd_dec layout, reduced sizes (the same figures) | 11,852, 1,302 um2, 13,525, 0, +288.5 and +594.1 ps, +74.8 and +29.2 ps | no violation | `pnr` (pnr-cmd_dec) |
 | tn_cmd part cmd_prep layout, reduced sizes (the same figures) | 12,898, 1,810 um2, 12,734, 0, +405.8 and +618.5 ps, +80.3 and +30.2 ps | no violation | `pnr` (pnr-cmd_prep) |
+| tn_dma part dma_core layout, with the piece pool (the same figures) | 12,612, 6,950 um2, 12,515, 0, +401.4 and +613.7 ps, +89.5 and +13.7 ps | no violation | `pnr` (pnr-dma_core) |
+| clean `.ci/run` (fresh clone, `JOBS` 8, empty HOME, `CI=true`), beside one layout | 26 min 3 s wall, 130.3 CPU minutes (7,621 s user, 198 s system) | aim of 100 CPU minutes, missed | `bash .ci/run` |
 
 Not yet done for this feature: `make synth` and `gl_reset_check` on the
 full design with SGL, `gl_test` (which now also runs one SGL Write and one
 SGL Read) on that netlist, and `make pnr` of tn_prp, the tn_cmd part
-cmd_core and the three tn_dma parts, whose RTL changed.
+cmd_core and the tn_dma parts dma_h2c and dma_c2h, whose RTL changed.
 `make -C syn synth-prp` gives 42,544 cells for tn_prp with the SGL walker
 (26,372 before) and no failing endpoint, which is past the 40,000 cells at
 which a unit is laid out at reduced sizes or in parts. So no release is

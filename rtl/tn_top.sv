@@ -205,7 +205,7 @@ module tn_top
   dberr_t dberr;
 
   // Arbitration and fetch
-  logic [NUM_Q-1:0] sq_pending;
+  logic [NUM_Q-1:0] sq_pending, sq_waiting;
   prio_e [NUM_Q-1:0] sq_prio;
   logic grant_valid, grant_ready;
   grant_t grant;
@@ -508,6 +508,7 @@ module tn_top
       .acq_i            (acq),
       .adm_load_done_o  (adm_load_done),
       .sq_pending_o     (sq_pending),
+      .sq_waiting_o     (sq_waiting),
       .sq_prio_o        (sq_prio),
       .grant_set_i      (grant_valid && grant_ready),
       .grant_qid_i      (grant.qid),
@@ -554,6 +555,7 @@ module tn_top
       .busy_o        (unit_busy[U_ARB]),
       .arb_cfg_i     (arb_cfg),
       .sq_pending_i  (sq_pending),
+      .sq_waiting_i  (sq_waiting),
       .sq_prio_i     (sq_prio),
       .grant_valid_o (grant_valid),
       .grant_ready_i (grant_ready),

@@ -2,10 +2,12 @@ tn_arb
 ~~~~~~
 
 tn_arb grants one SQ a cycle from the 129-bit pending vector of tn_qtab. A
-grant is a QID and a count, held in a register until tn_sqf takes it. In the
-cycle a grant is taken we already pick the next one, and we leave the taken
-SQ out of that pick because its pending bit only drops a cycle later, when
-tn_qtab has set its granted bit. In round robin a pending bit that rises in
+second vector from tn_qtab marks the SQs that hold entries and wait for the
+reserve reply of a grant already taken, which weighted round robin needs to
+keep a class's turn. A grant is a QID and a count, held in a register until
+tn_sqf takes it. In the cycle a grant is taken we already pick the next one,
+and we leave the taken SQ out of that pick because its pending bit only
+drops a cycle later, when tn_qtab has set its granted bit. In round robin a pending bit that rises in
 cycle 0 is shown as a grant in cycle 1.
 
 A grant is shown only while its SQ is pending. If the SQ leaves the pending
@@ -52,8 +54,9 @@ With CC.AMS = 1 (``arb_cfg_i.wrr``) the classes are taken in this order:
 Each of the high, medium and low classes has a credit that is loaded with
 its weight, which is the field plus one (HPW, MPW and LPW are zero based).
 A grant from the class takes its count from the credit. We serve the first
-of high, medium and low that has a pending SQ and credit left. When no class
-with a pending SQ has credit left, all three credits are loaded again.
+of high, medium and low that has an SQ present and credit left, where an SQ
+is present while it is pending or waits for its reserve reply. When no class
+with an SQ present has credit left, all three credits are loaded again.
 Inside each class the round robin above runs with its own pointer. The
 admin SQ is a class of its own and moves no pointer.
 
@@ -69,18 +72,38 @@ burst of 8 and weights 8, 4 and 2, a round with every SQ full is one grant of
 gives shares of 0.571, 0.286 and 0.143. If the high grant gets only 3 tags,
 5 entries come back and the high class is served again before the reload.
 
-The class for a cycle is chosen in the cycle before from the pending vector
+The class for a cycle is chosen in the cycle before from the SQs present
 and the credits, and kept in a register. This takes the class masks and
-their OR over 129 bits out of the pick path. It also means that a class
-whose only pending SQ was just granted can be chosen for one cycle with
-nothing to pick, and that the first grant after the pending vector was empty
+their OR over 129 bits out of the pick path. The pick itself still searches
+the pending vector only. The first grant after the pending vector was empty
 comes a cycle later than in round robin.
 
-The arbiter is work conserving. A class is passed over while all its SQs
-wait for their reserve reply, so the weights set the shares only when every
-class has more pending SQs than grants in flight. With eight SQs in each of
-high, medium and low, weights 4, 2 and 1 and a grant taken every other cycle,
-the shares come out at 4:2:1.
+Waiting for the reserve reply
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+tn_qtab takes an SQ out of the pending vector from the grant handshake until
+the reserve reply, which comes four cycles later at the earliest. Because a waiting SQ stays
+present, its class keeps its turn, and the arbiter grants nothing while the
+chosen class has no pending SQ. The arbiter waits in the same way for the
+admin SQ and for the urgent class, so a lower class never takes a grant
+while they hold entries that can be fetched. Once the reply comes, the SQ is pending again if
+it still holds entries, or leaves the class if the grant took its last ones.
+
+For example, take SQ 1 high, SQ 2 medium and SQ 3 low, all full, burst 1
+and weights 4, 2 and 2. The grants go 1, 1, 1, 1, 2, 2, 3, 3 and then start
+again, so the shares are 0.50, 0.25 and 0.25 whatever the reply latency or
+the pace of freed tags. A class with a single SQ gets at most one grant
+every six cycles. The reserve leaves tn_sqf a cycle after the handshake,
+its reply clears the granted bit three cycles later, and the pick and the
+grant register take two more. With more SQs in the class the others fill
+those cycles.
+
+The wait always ends. tn_qtab takes a reserve ahead of every source but the
+admin load and doorbells and answers it within 8 cycles, and the waiting
+vector takes the same gates as the pending vector, so fetch stop, an
+empty tag pool, a deleted SQ and ``clr_i`` all take the SQ out of it. A
+blocked SQ is never waiting, as its CQ turned it away in the reply itself.
+Round robin ignores the waiting vector and stays work conserving.
 
 Grant count
 ^^^^^^^^^^^
@@ -113,14 +136,21 @@ Clear, power and checks
 ``clr_i`` drops the grant and resets the pointers, credits and class.
 ``busy_o`` is the grant register's valid, which also covers a grant that is
 being withdrawn. The clock otherwise runs on any pending bit or credit
-return, which is when the class and the credits need to move.
+return, which is when the class and the credits need to move. It may stop
+while SQs only wait, because there is nothing to pick then, and the class
+register still holds the class chosen with those SQs present.
 
 Assertions in the module check that a held grant changes only when it is
 taken or withdrawn, that a grant shown is pending, the count range, that a
 weighted class chosen for a pick has credit and that the count stays within
-credit and weight, that a grant was pending when picked, and that the SQ
-taken in a cycle is not picked again in the same cycle. The checker
+credit and weight, that a grant was pending when picked, that the SQ
+taken in a cycle is not picked again in the same cycle, that no SQ is both
+pending and waiting, and that in weighted round robin no other class is
+picked in the cycle after the admin SQ was present, and no weighted class in
+the cycle after an urgent SQ was present. The checker
 ``tn_arb_turn_chk`` is bound into the unit and top-level simulations and
 proved on 4 SQs (formal task ``arb_turn``). It checks that a grant is taken
 only for a pending SQ, that its count is within the burst and its class
-weight, and that no SQ is passed twice by its class pointer while it waits.
+weight, that no SQ is passed twice by its class pointer while it waits, and
+that in weighted round robin a new grant of a lower class is shown only
+when no admin or urgent SQ was present two cycles before.

@@ -8,8 +8,8 @@ operation of the SQ pipeline or the CQ pipeline. Each pipeline starts one
 operation a cycle, and the two run side by side.
 
 The RTL is split into ``tn_qtab`` (sources, results, drain events and the
-pending vector), ``tn_qtab_sq`` and ``tn_qtab_cq`` (one pipeline each) and
-``tn_qtab_pkg`` (table words, operations and results).
+pending and waiting vectors), ``tn_qtab_sq`` and ``tn_qtab_cq`` (one
+pipeline each) and ``tn_qtab_pkg`` (table words, operations and results).
 
 State
 ^^^^^
@@ -40,12 +40,18 @@ CQ free                Entries the host has released and we have not posted
 CQ in flight           Commands reserved for the CQ and not yet posted
 =====================  ======================================================
 
-The pending vector for tn_arb is
+tn_arb gets two vectors, the SQs it can grant and the SQs that wait for the
+reserve reply of a grant they already have:
 
 ``pending = exists & nonempty & ~granted & ~blocked & fetch_en & tags``
 
+``waiting = exists & nonempty & granted & ~blocked & fetch_en & tags``
+
 where ``tags`` is ``admin_tag_avail_i`` for SQ 0 and ``io_tag_avail_i`` for
-the others. It comes straight from the flops through one AND per bit.
+the others. Both come straight from the flops through one AND per bit, and
+no SQ is in both. tn_arb keeps a class's turn for its waiting SQs in weighted
+round robin. Taking the same gates means that fetch stop or an empty pool
+ends that wait as well.
 
 Pipeline
 ^^^^^^^^
@@ -235,8 +241,8 @@ our copy of it.
 The assertions check one reserve in stage 1, a reserve in stage 3 that still
 names its SQ's CQ, reserve counts within the grant and the CQ room, no grant
 of an SQ that is already granted, outstanding and in-flight counts that never
-wrap, CQ free within the CQ size, drain handshake stability and a pending
-vector only for existing SQs.
+wrap, CQ free within the CQ size, drain handshake stability, a pending
+vector only for existing SQs and no SQ both pending and waiting.
 
 Limits
 ^^^^^^

@@ -51,6 +51,28 @@ different reads of one client reach it in the order they were taken from R.
 A host that sends more beats than ``ARLEN + 1`` for a read is outside the
 AXI rules and is not handled.
 
+Command arbitration
+~~~~~~~~~~~~~~~~~~~
+
+With CC.AMS = 000b the SQs take turns in round robin, the admin SQ among
+them. With CC.AMS = 001b the SQE reads follow Command Arbitration in the NVM
+Express Base Specification, with the weights and the burst from the
+Arbitration feature (ARB). The admin SQ goes first, then the urgent class,
+and the high, medium and low classes share the rest by HPW + 1, MPW + 1 and
+LPW + 1 entries a round. A class keeps its turn while a fetch of its SQs is
+under way. No SQE read of a lower class is issued while a higher SQ holds
+entries rung, apart from fetches chosen before its doorbell took effect and
+these cases, where the higher SQ cannot be fetched:
+
+- every tag of its pool is in use (tags 0 to 15 serve the admin SQ, the
+  others the I/O SQs),
+- its CQ has no room for more commands or has parked completions, until
+  that CQ takes a head doorbell or loses its last parked completion.
+
+For example, with one full SQ in each of the high, medium and low classes,
+AB = 0 and HPW, MPW and LPW of 3, 1 and 1, the SQE reads go to the three SQs
+in the shares 0.50, 0.25 and 0.25.
+
 Completion queue entries
 ~~~~~~~~~~~~~~~~~~~~~~~~
 

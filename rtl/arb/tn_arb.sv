@@ -4,7 +4,8 @@
 // takes its turn after the last one granted. In weighted round robin the
 // admin SQ and then the urgent class go first, and the high, medium and low
 // classes share what is left by weight credits. The class is chosen a cycle
-// ahead from registered state so that the pick itself fits one cycle.
+// ahead from the SQs that are pending or waiting for their reserve reply, so
+// a class whose SQs all wait is held rather than passed over.
 module tn_arb
   import tn_pkg::*;
 (
@@ -14,6 +15,7 @@ module tn_arb
     output logic                 busy_o,
     input  arb_cfg_t             arb_cfg_i,
     input  logic     [NUM_Q-1:0] sq_pending_i,
+    input  logic     [NUM_Q-1:0] sq_waiting_i,
     input  prio_e    [NUM_Q-1:0] sq_prio_i,
     output logic                 grant_valid_o,
     input  logic                 grant_ready_i,
@@ -205,6 +207,7 @@ module tn_arb
   // ------------------------------------------------------------------
   // Class for the next cycle
   // ------------------------------------------------------------------
+  logic [NUM_Q-1:0] present;
   logic any_admin, any_urgent;
   logic [2:0] any_weighted;
   logic [2:0][CREDIT_W-1:0] credit_next;
@@ -215,11 +218,16 @@ module tn_arb
   logic [2:0] ready_weighted;
   logic reload;
 
-  assign any_admin = pending[0];
-  assign any_urgent = |(pending & in_prio[PRIO_URGENT]);
-  assign any_weighted[0] = |(pending & in_prio[PRIO_HIGH]);
-  assign any_weighted[1] = |(pending & in_prio[PRIO_MEDIUM]);
-  assign any_weighted[2] = |(pending & in_prio[PRIO_LOW]);
+  // An SQ waiting for its reserve reply keeps its class, which then picks
+  // nothing until the reply puts the SQ back in the pending vector. The SQ
+  // taken this cycle counts as present too, as it waits from the next cycle.
+  assign present = sq_pending_i | sq_waiting_i;
+
+  assign any_admin = present[0];
+  assign any_urgent = |(present & in_prio[PRIO_URGENT]);
+  assign any_weighted[0] = |(present & in_prio[PRIO_HIGH]);
+  assign any_weighted[1] = |(present & in_prio[PRIO_MEDIUM]);
+  assign any_weighted[2] = |(present & in_prio[PRIO_LOW]);
 
   // Weights are zero based, so a weight field of 0 is one command a round
   assign weight[0] = CREDIT_W'(arb_cfg_i.hpw) + 1'b1;
@@ -351,5 +359,10 @@ module tn_arb
   `TN_ASSERT(ArbGrantInRange, !grant_valid_o || (32'(grant_o.qid) < NUM_Q), clk_i, rst_ni)
   `TN_ASSERT(ArbPickWasPending, !load || candidates[pick], clk_i, rst_ni)
   `TN_ASSERT(ArbNoRegrant, !(load && handshake && (qid_t'(pick) == grant_q.qid)), clk_i, rst_ni)
+  `TN_ASSERT(ArbWaitingNotPending, (sq_waiting_i & sq_pending_i) == '0, clk_i, rst_ni)
+  `TN_ASSERT(ArbAdminHeld, !(load && arb_cfg_i.wrr && class_q != CLASS_ADMIN) || !$past(any_admin),
+             clk_i, rst_ni)
+  `TN_ASSERT(ArbUrgentHeld, !(load && arb_cfg_i.wrr && weighted) || !$past(any_urgent), clk_i,
+             rst_ni)
 
 endmodule

@@ -3,7 +3,8 @@
 // We hold all SQ and CQ state. Each doorbell, reserve, fetch-done, post, SQ
 // head access, queue creation, admin queue load and firmware access becomes
 // one operation of the SQ or the CQ pipeline, and its result leaves from the
-// last stage. The pending vector for the arbiter comes from per-queue flops.
+// last stage. The pending and waiting vectors for the arbiter come from
+// per-queue flops.
 module tn_qtab
   import tn_pkg::*;
   import tn_qtab_pkg::*;
@@ -35,6 +36,7 @@ module tn_qtab
 
     // Arbitration
     output logic  [NUM_Q-1:0] sq_pending_o,
+    output logic  [NUM_Q-1:0] sq_waiting_o,
     output prio_e [NUM_Q-1:0] sq_prio_o,
     input  logic              grant_set_i,
     input  qid_t              grant_qid_i,
@@ -152,7 +154,7 @@ module tn_qtab
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic [NUM_Q-1:0] sq_ready, cq_exists, cq_waiting, cq_blocked;
-  logic [NUM_Q-1:0] sq_exists;
+  logic [NUM_Q-1:0] sq_exists, sq_waiting;
   free_t [NUM_Q-1:0] cq_free;
   inflight_t [NUM_Q-1:0] cq_inflight;
   logic cq_unblock;
@@ -243,6 +245,7 @@ module tn_qtab
       .done_result_o (sq_done_result),
       .exists_o      (sq_exists),
       .ready_o       (sq_ready),
+      .waiting_o     (sq_waiting),
       .prio_o        (sq_prio_o),
       .busy_o        (sq_busy)
   );
@@ -455,6 +458,10 @@ module tn_qtab
   assign tag_avail = {{(NUM_Q - 1) {io_tag_avail_i}}, admin_tag_avail_i};
   assign sq_pending_o = sq_ready & tag_avail & {NUM_Q{fetch_en_i}};
 
+  // SQs with a grant out take the same gates, so that fetch stop or an empty
+  // pool also ends the arbiter's wait for their reply
+  assign sq_waiting_o = sq_waiting & tag_avail & {NUM_Q{fetch_en_i}};
+
   assign busy_o = sq_busy || cq_busy || load_pending_q || (adm_load_i != adm_load_q)
       || qop_busy_q || rb_busy_q || rb_orphan_q || drain_valid_q || (|drain_pending_q)
       || (cq_parked_i != cq_parked_q);
@@ -473,6 +480,8 @@ module tn_qtab
              clk_i, rst_ni)
   `TN_ASSERT(QtabRbOnlyWhenBusy, !rb_done || rb_busy_q, clk_i, rst_ni)
   `TN_ASSERT(QtabPendingNeedsExists, (sq_pending_o & ~sq_exists) == '0, clk_i, rst_ni)
+  `TN_ASSERT(QtabWaitingNotPending, (sq_waiting_o & sq_pending_o) == '0, clk_i, rst_ni)
+  `TN_ASSERT_KNOWN(QtabWaitingKnown, sq_waiting_o, clk_i, rst_ni)
   `TN_ASSERT_HANDSHAKE(QtabDrainStable, drain_valid_o, drain_ready_i, drain_qid_o, clk_i,
                        rst_ni && !clr_i)
   `TN_ASSERT_KNOWN(QtabPendingKnown, sq_pending_o, clk_i, rst_ni)

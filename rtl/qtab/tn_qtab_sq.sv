@@ -71,6 +71,7 @@ module tn_qtab_sq
 
     output logic  [NUM_Q-1:0] exists_o,
     output logic  [NUM_Q-1:0] ready_o,
+    output logic  [NUM_Q-1:0] waiting_o,
     output prio_e [NUM_Q-1:0] prio_o,
     output logic              busy_o
 );
@@ -595,6 +596,7 @@ module tn_qtab_sq
 
   assign exists_o = exists_q;
   assign ready_o = exists_q & nonempty_q & ~granted_q & ~blocked_q;
+  assign waiting_o = exists_q & nonempty_q & granted_q & ~blocked_q;
   assign prio_o = prio_q;
   assign busy_o = p1_valid_q || p2_valid_q || p3_valid_q || (|release_q) || release_all_q;
 

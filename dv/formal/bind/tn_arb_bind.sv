@@ -5,6 +5,7 @@ bind tn_arb tn_arb_turn_chk u_arb_turn_chk (
     .clr_i        (clr_i),
     .arb_cfg_i    (arb_cfg_i),
     .sq_pending_i (sq_pending_i),
+    .sq_waiting_i (sq_waiting_i),
     .sq_prio_i    (sq_prio_i),
     .grant_valid_i(grant_valid_o),
     .grant_ready_i(grant_ready_i),

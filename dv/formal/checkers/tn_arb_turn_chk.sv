@@ -1,4 +1,5 @@
-// Grants only for pending SQs, within the weights, each SQ in its turn
+// Grants only for pending SQs, within the weights, each SQ in its turn, the
+// admin SQ and the urgent class first
 module tn_arb_turn_chk
   import tn_pkg::*;
 (
@@ -7,6 +8,7 @@ module tn_arb_turn_chk
     input logic                 clr_i,
     input arb_cfg_t             arb_cfg_i,
     input logic     [NUM_Q-1:0] sq_pending_i,
+    input logic     [NUM_Q-1:0] sq_waiting_i,
     input prio_e    [NUM_Q-1:0] sq_prio_i,
     input logic                 grant_valid_i,
     input logic                 grant_ready_i,
@@ -116,6 +118,61 @@ module tn_arb_turn_chk
     end
   end
 
+  // Strict classes with an SQ pending or waiting for its reserve reply. A
+  // grant first shown in a cycle was picked in the cycle before, from the
+  // class chosen one cycle earlier still, so it is checked against the
+  // classes present two cycles before it shows.
+  logic admin_present, urgent_present, urgent_pending, weighted_pending;
+  logic [1:0] admin_seen_q, urgent_seen_q, urgent_held_q;
+  logic valid_prev_q, taken_prev_q;
+  logic shown;
+  logic [CLASS_W-1:0] shown_class;
+
+  always_comb begin
+    admin_present = arb_cfg_i.wrr && (sq_pending_i[0] || sq_waiting_i[0]);
+    urgent_present = 1'b0;
+    urgent_pending = 1'b0;
+    weighted_pending = 1'b0;
+    for (int unsigned q = 1; q < NUM_Q; q++) begin
+      if (class_of(q) == CLASS_W'(1)) begin
+        urgent_present = urgent_present || sq_pending_i[q] || sq_waiting_i[q];
+        urgent_pending = urgent_pending || sq_pending_i[q];
+      end else begin
+        weighted_pending = weighted_pending || sq_pending_i[q];
+      end
+    end
+    urgent_present = urgent_present && arb_cfg_i.wrr;
+  end
+
+  assign shown = grant_valid_i && (!valid_prev_q || taken_prev_q) && (32'(grant_i.qid) < NUM_Q);
+  assign shown_class = class_of(32'(grant_i.qid[QIDX_W-1:0]));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      admin_seen_q  <= '0;
+      urgent_seen_q <= '0;
+      urgent_held_q <= '0;
+      valid_prev_q  <= 1'b0;
+      taken_prev_q  <= 1'b0;
+    end else if (clr_i) begin
+      admin_seen_q  <= '0;
+      urgent_seen_q <= '0;
+      urgent_held_q <= '0;
+      valid_prev_q  <= 1'b0;
+      taken_prev_q  <= 1'b0;
+    end else begin
+      admin_seen_q  <= {admin_seen_q[0], admin_present};
+      urgent_seen_q <= {urgent_seen_q[0], urgent_present};
+      urgent_held_q <= {urgent_held_q[0], urgent_present && !urgent_pending && weighted_pending};
+      valid_prev_q  <= grant_valid_i;
+      taken_prev_q  <= grant_valid_i && grant_ready_i;
+    end
+  end
+
+  logic strict_first;
+  assign strict_first = !(shown && arb_cfg_i.wrr) || (shown_class == '0) ||
+      (!admin_seen_q[1] && ((shown_class == CLASS_W'(1)) || !urgent_seen_q[1]));
+
 `ifdef FORMAL
   always_ff @(posedge clk_i) begin
     if (rst_ni && !clr_i) begin
@@ -124,6 +181,8 @@ module tn_arb_turn_chk
       assert (!taken || (grant_i.count != '0 && 9'(grant_i.count) <= weight
           && grant_i.count <= burst));
       ArbTurn : assert (!twice);
+      ArbStrictFirst : assert (strict_first);
+      CoverUrgentHeld : cover (shown && shown_class == CLASS_W'(1) && urgent_held_q[1]);
       CoverPassOnce : cover (passed_q[1] == 2'd1 && taken && taken_qid == QIDX_W'(1));
       CoverLowWeight : cover (taken && taken_class == CLASS_W'(4) && grant_i.count < burst);
     end
@@ -136,6 +195,8 @@ module tn_arb_turn_chk
       taken |-> (grant_i.count != '0 && 9'(grant_i.count) <= weight && grant_i.count <= burst));
   ArbTurn :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i) !twice);
+  ArbStrictFirst :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i) strict_first);
 `endif
 
 endmodule

@@ -1,4 +1,4 @@
-// Proof harness for tn_arb: free pending vector, grant ready and credit returns
+// Proof harness for tn_arb: free pending and waiting vectors, grant ready and credit returns
 module tn_arb_fv
   import tn_pkg::*;
 (
@@ -7,6 +7,7 @@ module tn_arb_fv
     input logic                 clr_i,
     input arb_cfg_t             arb_cfg_i,
     input logic     [NUM_Q-1:0] sq_pending_i,
+    input logic     [NUM_Q-1:0] sq_waiting_i,
     input prio_e    [NUM_Q-1:0] sq_prio_i,
     input logic                 grant_ready_i,
     input logic                 refund_valid_i,
@@ -38,6 +39,7 @@ module tn_arb_fv
       .busy_o        (busy),
       .arb_cfg_i     (arb_cfg_i),
       .sq_pending_i  (sq_pending_i),
+      .sq_waiting_i  (sq_waiting_i),
       .sq_prio_i     (sq_prio_i),
       .grant_valid_o (grant_valid),
       .grant_ready_i (grant_ready_i),
@@ -52,6 +54,7 @@ module tn_arb_fv
       .clr_i        (clr_i),
       .arb_cfg_i    (arb_cfg_i),
       .sq_pending_i (sq_pending_i),
+      .sq_waiting_i (sq_waiting_i),
       .sq_prio_i    (sq_prio_i),
       .grant_valid_i(grant_valid),
       .grant_ready_i(grant_ready_i),

@@ -34,7 +34,7 @@ module tn_cqc_fv
   logic qtab_busy, cq_busy, cq_idle;
   logic db_ready, dberr_valid, adm_load_done;
   dberr_t dberr;
-  logic [NUM_Q-1:0] sq_pending;
+  logic [NUM_Q-1:0] sq_pending, sq_waiting;
   prio_e [NUM_Q-1:0] sq_prio;
   logic rsv_ready, rsv_rsp_valid, fdone_ready, qop_ready, qop_rsp_valid;
   rsv_rsp_t rsv_rsp;
@@ -86,6 +86,7 @@ module tn_cqc_fv
       .acq_i            (acq_i),
       .adm_load_done_o  (adm_load_done),
       .sq_pending_o     (sq_pending),
+      .sq_waiting_o     (sq_waiting),
       .sq_prio_o        (sq_prio),
       .grant_set_i      (1'b0),
       .grant_qid_i      ('0),

@@ -46,7 +46,7 @@ module tn_qtab_fv
   // Outputs of the unit
   logic db_ready, dberr_valid, adm_load_done;
   dberr_t dberr;
-  logic [NUM_Q-1:0] sq_pending;
+  logic [NUM_Q-1:0] sq_pending, sq_waiting;
   prio_e [NUM_Q-1:0] sq_prio;
   logic rsv_ready, rsv_rsp_valid, fdone_ready;
   rsv_rsp_t rsv_rsp;
@@ -104,6 +104,7 @@ module tn_qtab_fv
       .acq_i            (acq_i),
       .adm_load_done_o  (adm_load_done),
       .sq_pending_o     (sq_pending),
+      .sq_waiting_o     (sq_waiting),
       .sq_prio_o        (sq_prio),
       .grant_set_i      (grant_set && sq_pending[grant_qid[$clog2(NUM_Q)-1:0]]),
       .grant_qid_i      (grant_qid),

@@ -66,6 +66,7 @@ struct Bench {
 
   // What the last cycle showed, for the checks of a newly presented grant
   std::vector<bool> pending_prev, pending_prev2;
+  std::vector<bool> waiting_prev, waiting_prev2;
   bool valid_prev = false, taken_prev = false, taken_prev2 = false;
   unsigned taken_qid_prev = 0, taken_qid_prev2 = 0;
 
@@ -76,6 +77,8 @@ struct Bench {
   // Results
   uint64_t entries_of[CLASSES] = {};
   std::vector<uint64_t> turns_of = std::vector<uint64_t>(NUM_Q);
+  std::vector<uint64_t> taken_of = std::vector<uint64_t>(NUM_Q);
+  uint64_t fetched = 0;
   uint64_t grants = 0;
 
   std::map<std::string, uint64_t> broken;
@@ -97,6 +100,8 @@ struct Bench {
     dut = std::make_unique<Vtn_arb>(ctx.get());
     pending_prev.assign(NUM_Q, false);
     pending_prev2.assign(NUM_Q, false);
+    waiting_prev.assign(NUM_Q, false);
+    waiting_prev2.assign(NUM_Q, false);
     reset();
   }
 
@@ -111,6 +116,12 @@ struct Bench {
   bool pending(unsigned q) const {
     const Sq& s = sq[q];
     return s.exists && s.entries && !s.granted && avail[pool_of(q)] && fetch_en;
+  }
+
+  // Holds entries and waits for its reserve reply, under the same gates
+  bool waiting(unsigned q) const {
+    const Sq& s = sq[q];
+    return s.exists && s.entries && s.granted && avail[pool_of(q)] && fetch_en;
   }
 
   void configure(const Config& c) {
@@ -132,6 +143,8 @@ struct Bench {
     valid_prev = taken_prev = taken_prev2 = false;
     pending_prev.assign(NUM_Q, false);
     pending_prev2.assign(NUM_Q, false);
+    waiting_prev.assign(NUM_Q, false);
+    waiting_prev2.assign(NUM_Q, false);
   }
 
   void reset() {
@@ -140,6 +153,7 @@ struct Bench {
     dut->refund_valid_i = 0;
     dut->refund_i = 0;
     to_port(dut->sq_pending_i, Bits(NUM_Q));
+    to_port(dut->sq_waiting_i, Bits(NUM_Q));
     configure(cfg);
     pulse_reset(*dut);
     forget();
@@ -189,12 +203,14 @@ struct Bench {
             want);
     }
 
-    // The class was chosen a cycle earlier, and the admin SQ and the urgent class go first
+    // The class was chosen a cycle earlier, and the admin SQ and the urgent class go first.
+    // An SQ that holds entries counts while it waits for its reserve reply, and so
+    // does the one taken in that cycle.
     if (cfg.wrr && cls != CLASS_ADMIN) {
-      std::vector<bool> before = pending_prev2;
-      if (taken_prev2) before[taken_qid_prev2] = false;
-      bool admin = before[0], urgent = false;
-      for (unsigned q = 1; q < NUM_Q; q++) urgent |= before[q] && class_of(q) == CLASS_URGENT;
+      bool admin = pending_prev2[0] || waiting_prev2[0], urgent = false;
+      for (unsigned q = 1; q < NUM_Q; q++) {
+        urgent |= (pending_prev2[q] || waiting_prev2[q]) && class_of(q) == CLASS_URGENT;
+      }
       EXPECT(*this, "admin_first", !admin, "grant of SQ %u (class %u) while the admin SQ waited", qid, cls);
       EXPECT(*this, "urgent_first", cls == CLASS_URGENT || !urgent, "grant of SQ %u (class %u) while an urgent SQ waited", qid, cls);
     }
@@ -209,6 +225,7 @@ struct Bench {
     ptr_known[cls] = true;
     ptr[cls] = qid;
     grants++;
+    taken_of[qid]++;
     run.progress();
     if (!fetch_en) return;
 
@@ -254,6 +271,7 @@ struct Bench {
       return;
     }
     entries_of[class_of(qid)] += count;
+    fetched += count;
     turns_of[qid]++;
     uint64_t arrive = run.cycle + run.range(host_lat_min, host_lat_max);
     events.emplace(arrive, [this] { fetches--; });
@@ -263,13 +281,16 @@ struct Bench {
   }
 
   void step() {
-    Bits p(NUM_Q);
-    std::vector<bool> now(NUM_Q);
+    Bits p(NUM_Q), w(NUM_Q);
+    std::vector<bool> now(NUM_Q), now_waiting(NUM_Q);
     for (unsigned q = 0; q < NUM_Q; q++) {
       now[q] = pending(q);
+      now_waiting[q] = waiting(q);
       p.set(q, 1, now[q]);
+      w.set(q, 1, now_waiting[q]);
     }
     to_port(dut->sq_pending_i, p);
+    to_port(dut->sq_waiting_i, w);
     dut->refund_valid_i = refund_valid;
     Bits r(L_GRANT.width);
     r.set(L_GRANT, "qid", refund_qid);
@@ -302,6 +323,8 @@ struct Bench {
     cfg_prev = cfg;
     pending_prev2 = pending_prev;
     pending_prev = now;
+    waiting_prev2 = waiting_prev;
+    waiting_prev = now_waiting;
     taken_prev2 = taken_prev;
     taken_qid_prev2 = taken_qid_prev;
     valid_prev = valid;
@@ -339,6 +362,7 @@ struct Bench {
   void clear_counts() {
     for (auto& e : entries_of) e = 0;
     std::fill(turns_of.begin(), turns_of.end(), 0);
+    std::fill(taken_of.begin(), taken_of.end(), 0);
   }
 
   // Shares of the fetched entries against the weights, within a tolerance
@@ -471,6 +495,90 @@ void test_tag_starved(Bench& b) {
   b.settle();
 }
 
+// Strict priority: one SQ of each class from the admin SQ down, all rung together. A
+// lower class may take no grant while an SQ above it holds entries, also while that
+// SQ waits for its reserve reply. The admin SQ has a pool of its own, so its test
+// keeps the pool from running dry, which would rightly let the I/O SQs go ahead.
+void strict_order(Bench& b, bool admin) {
+  Config c;
+  c.wrr = true;
+  c.burst_log2 = admin ? 0 : 7;
+  c.weight[0] = 7;
+  b.cfg = c;
+  if (admin) {
+    b.host_lat_min = 5;
+    b.host_lat_max = 20;
+    b.backend_lat_max = 20;
+  } else {
+    b.backend_lat_max = 40;
+  }
+  b.backend_lat_min = 1;
+  b.sq[0].exists = admin;
+  b.make_queues(2, false, [](unsigned q) { return q == 1 ? PRIO_URGENT : PRIO_HIGH; });
+  b.sq[0].entries = admin ? 200 : 0;
+  b.sq[1].entries = 200;
+  b.sq[2].entries = 200;
+  b.clear_counts();
+
+  // Grants of each lower SQ taken while an SQ above it still held entries
+  uint64_t early[3] = {};
+  bool admin_dry = false;
+  while (b.sq[0].entries || b.sq[1].entries || b.sq[2].entries) {
+    bool above_urgent = b.sq[0].entries, above_high = above_urgent || b.sq[1].entries;
+    uint64_t urgent = b.taken_of[1], high = b.taken_of[2];
+    admin_dry |= above_urgent && !b.avail[0];
+    b.step();
+    if (above_urgent) early[1] += b.taken_of[1] - urgent;
+    if (above_high) early[2] += b.taken_of[2] - high;
+  }
+  b.run.note("grants taken: admin %llu, SQ 1 %llu, SQ 2 %llu", (unsigned long long)b.taken_of[0],
+             (unsigned long long)b.taken_of[1], (unsigned long long)b.taken_of[2]);
+  CHECK(b.run, !admin_dry, "the admin tag pool ran dry, so the test proves nothing");
+  if (admin) {
+    CHECK(b.run, early[1] == 0, "urgent SQ 1 took %llu grants while the admin SQ held entries",
+          (unsigned long long)early[1]);
+  }
+  CHECK(b.run, early[2] == 0, "high SQ 2 took %llu grants while an SQ above it held entries",
+        (unsigned long long)early[2]);
+  b.settle();
+}
+
+// One SQ in each weighted class, all rung together, shares counted from the first
+// entry given until one SQ runs dry
+void weighted_one_each(Bench& b, unsigned burst_log2, unsigned high, unsigned medium, unsigned low, unsigned entries,
+                       uint64_t skip) {
+  Config c;
+  c.wrr = true;
+  c.burst_log2 = burst_log2;
+  c.weight[0] = high;
+  c.weight[1] = medium;
+  c.weight[2] = low;
+  b.configure(c);
+  b.make_queues(3, false, three_classes);
+  for (unsigned q = 1; q <= 3; q++) b.sq[q].entries = entries;
+  b.fetched = 0;
+  while (b.fetched < skip) b.step();
+  b.clear_counts();
+  while (b.sq[1].entries && b.sq[2].entries && b.sq[3].entries) b.step();
+  b.check_shares(0.05);
+  b.settle();
+}
+
+// Tags so few and a back end so slow that every grant waits for a freed tag
+void test_weighted_waits(Bench& b) {
+  b.backend_lat_min = 1500;
+  b.backend_lat_max = 3000;
+  weighted_one_each(b, 0, 4, 2, 2, 1000, IO_TAGS);
+}
+
+// Tags to spare, so the only gaps are the reserve replies
+void test_weighted_waits_fast(Bench& b) {
+  b.backend_lat_min = 1;
+  b.backend_lat_max = 40;
+  weighted_one_each(b, 0, 4, 2, 2, 1000, 0);
+  weighted_one_each(b, 7, 1, 5, 1, 1000, 0);
+}
+
 // Every unit is cleared together, so the SQs and tn_sqf start afresh with it
 void restart(Bench& b, bool hard) {
   if (hard) {
@@ -541,6 +649,14 @@ int main(int argc, char** argv) {
     test_burst_weights(b);
   } else if (t == "tag_starved") {
     test_tag_starved(b);
+  } else if (t == "urgent_waits") {
+    strict_order(b, false);
+  } else if (t == "admin_waits") {
+    strict_order(b, true);
+  } else if (t == "weighted_waits") {
+    test_weighted_waits(b);
+  } else if (t == "weighted_waits_fast") {
+    test_weighted_waits_fast(b);
   } else if (t == "random_rr") {
     test_random(b, false, 60000);
   } else if (t == "random_wrr") {

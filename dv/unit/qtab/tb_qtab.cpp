@@ -519,10 +519,11 @@ struct Bench {
     parked_in[c] = value;
   }
 
-  // Pending as the architecture defines it. -1 means either value is allowed.
-  int model_pending(unsigned q) const {
+  // Pending as the architecture defines it. -1 means either value is allowed. Waiting
+  // is the same with the granted bit set instead of clear.
+  int model_pending(unsigned q, bool waiting = false) const {
     const Sq& s = sq[q];
-    if (!s.exists || s.tail == s.ihead || !fetch_en || s.granted) return 0;
+    if (!s.exists || s.tail == s.ihead || !fetch_en || s.granted != waiting) return 0;
     if (!(q == 0 ? admin_tag_avail : io_tag_avail)) return 0;
     if (s.cqid < unsigned(NQ) && cq_blocked(s.cqid)) return s.zero_while_blocked ? 0 : -1;
 
@@ -557,6 +558,7 @@ struct Bench {
   void check_pending_vector() {
     track_unblock();
     Bits pend = from_port(dut->sq_pending_o, NQ);
+    Bits wait = from_port(dut->sq_waiting_o, NQ);
     Bits prio = from_port(dut->sq_prio_o, 2 * NQ);
     for (int q = 0; q < NQ; q++) {
       // The arbiter relies on a granted SQ leaving the vector at once
@@ -583,6 +585,11 @@ struct Bench {
               "CQ %u blocked %d fetch_en %d)",
               q, pend.bit(q), m, sq[q].exists, sq[q].tail, sq[q].ihead, sq[q].granted, sq[q].cqid,
               sq[q].exists ? cq_blocked(sq[q].cqid) : 0, fetch_en);
+      int w = model_pending(q, true);
+      if (w >= 0)
+        CHECK(run, wait.bit(q) == bool(w),
+              "sq_waiting[%d] is %d, expected %d (exists %d tail %u issue head %u granted %d fetch_en %d)", q,
+              wait.bit(q), w, sq[q].exists, sq[q].tail, sq[q].ihead, sq[q].granted, fetch_en);
       if (sq[q].exists)
         CHECK(run, prio.get(2 * q, 2) == sq[q].prio, "sq_prio[%d] is %llu, expected %u", q,
               (unsigned long long)prio.get(2 * q, 2), sq[q].prio);
@@ -1282,6 +1289,15 @@ static void test_reserve_limits(Bench& b) {
 }
 
 static void test_granted_bit(Bench& b) {
+  // Settle after a change of the gates, which the vectors follow
+  auto regate = [&b](bool fetch, bool admin_tags, bool io_tags) {
+    b.fetch_en = fetch;
+    b.admin_tag_avail = admin_tags;
+    b.io_tag_avail = io_tags;
+    b.global_change = b.run.cycle;
+    b.settle();
+  };
+
   setup_queues(b, 2, 63, 63);
   b.doorbell(false, 1, 5);
   b.settle();
@@ -1291,27 +1307,28 @@ static void test_granted_bit(Bench& b) {
   b.cycles(int(LAG) * 2);
   pend = from_port(b.dut->sq_pending_o, NQ);
   CHECK(b.run, !pend.bit(1), "SQ 1 pending while granted");
+  CHECK(b.run, from_port(b.dut->sq_waiting_o, NQ).bit(1), "SQ 1 not waiting while granted");
+
+  // Fetch stop and an empty pool also end the wait
+  regate(false, true, true);
+  regate(true, true, false);
+  regate(true, true, true);
 
   // A zero-count reply still clears the granted bit
   b.reserve(1, 2, 0);
   b.settle();
   pend = from_port(b.dut->sq_pending_o, NQ);
   CHECK(b.run, pend.bit(1), "SQ 1 not pending after zero-count reserve reply");
-  b.fetch_en = false;
-  b.global_change = b.run.cycle;
-  b.settle();
+  CHECK(b.run, !from_port(b.dut->sq_waiting_o, NQ).bit(1), "SQ 1 still waiting after its reserve reply");
+  regate(false, true, true);
   b.fetch_en = true;
   b.admin_tag_avail = false;
   b.io_tag_avail = false;
   b.global_change = b.run.cycle;
   b.doorbell(false, 0, 3);
   b.settle();
-  b.admin_tag_avail = true;
-  b.global_change = b.run.cycle;
-  b.settle();
-  b.io_tag_avail = true;
-  b.global_change = b.run.cycle;
-  b.settle();
+  regate(true, true, false);
+  regate(true, true, true);
 }
 
 static void test_fdone_sqh(Bench& b) {

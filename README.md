@@ -257,7 +257,10 @@ the parts listed above (tn_qtab and tn_cmd at the reduced sizes), `make
 synth` times the full design with no failing endpoint, `gl_reset_check` and
 `gl_test` pass on its netlist, `.ci/run` passes, and the known issues hold
 no data corruption, hang, lost or duplicated completion or protocol
-violation at a port. The results above are those of release 1.0.
+violation at a port. The results above are those of release 1.0. Since
+then tn_arb and tn_qtab have gained the waiting vector of weighted round
+robin, and neither those two units nor the full design have been laid out
+or synthesized again.
 
 ## SGL data pointers
 
@@ -361,7 +364,8 @@ emitter with the walker), which is not done. So no release is named after
 | A chained SGL costs one host round trip per segment, and the SGL walker follows only the head command's chain while it waits, so lists of tiny data blocks on short chains move slowly and hold up the commands behind them. | The architecture accepts one round trip per segment, but not the lack of overlap between commands. `sgl_block_sizes_unbounded` and `sgl_prp_mix_unbounded` (blocks from 4 bytes, chains every 2 to 64 descriptors) need 2.5 to 4.8 million cycles and fail at the 2,000,000-cycle limit at every suite seed, as does `mix_random` seed 2018 (2,213,708 cycles). Every check passed when those runs were given more cycles. `sgl_block_sizes` and `sgl_prp_mix` run the same lists with the segment reads of each list bounded, and pass. |
 | The read beat buffers of tn_hif take 55 register-file macros (32 KiB for tn_dma alone). | Data reads must cover 1,000 cycles of host latency at full rate with R never held, so tn_dma's buffer holds all 64 reads of 16 beats. |
 | Host-to-buffer moves at a PRP1 offset that is not a multiple of 32 bytes run at 0.94 host beats a cycle, against 1.000 aligned (`test`, unit dma/h2c_rate_offset at offsets 4, 12, 20 and 28). | A read that ends inside a chunk shares its last buffer beat with the next read, and each writes its own part, so a 4 KiB chunk at offset 4 takes 136 buffer W beats for 129 host beats. That is still about 14.5 GB/s at 480 MHz. |
-| Under weighted round robin a class whose SQs all wait for their reserve reply is passed over, so the admin SQ and the urgent class are not served strictly first and the weighted shares drift toward equal turns (0.40, 0.33 and 0.27 for weights 4, 2 and 2 with one SQ per class). | An SQ leaves the pending vector from its grant until the reserve reply, and tn_arb chooses the class from that vector. A hold of the class while its SQs wait made `wrr_urgent_first`, `wrr_admin_first` and `wrr_class_shares` pass, but left commands uncompleted in `mix_random_x3` seed 1018 and `mix_random` seed 2105 and an SQ blocked on a full CQ in `peers_regbus` seed 2, so it was taken out before its cause was found. Those three tests and `wrr_random_classes` fail and are listed. A refund of entries that tn_sqf could not reserve, arriving after the credits were reloaded, also counts in the next round. |
+| Under weighted round robin the shares follow the weights over many rounds, not within each round. | Entries that tn_sqf could not reserve go back to their class as a refund, and a refund that arrives after the credits were reloaded counts in the next round. A refund to a class with no SQ pending or waiting for its reserve reply is lost at the reload. |
+| Under weighted round robin a class whose SQs all wait for their reserve reply holds the arbiter, so a class with one SQ gets at most one grant every six cycles and nothing else is granted in between. | The class keeps its turn until the reply so that the admin SQ and the urgent class go first and the weights set the shares (unit tests `arb/urgent_waits`, `arb/admin_waits`, `arb/weighted_waits` and `arb/weighted_waits_fast`). A grant that took an SQ's last entries also holds the class until its reply. Round robin does not wait. |
 | The reset-matrix queue-delete tests (`reset_matrix_qdelete_*`) never issue a CQE of the deleted SQ after the OUTSTANDING read that returned 0, so their order check judges nothing. | `collide_delete_outstanding` does on every seed (6 to 8 CQEs judged per run), and its last CQE came at the fourth AW handshake after the read, the bound itself. |
 | The unit testbenches of tn_arb, tn_dma, tn_irq and tn_sqf, and the new unit tests of tn_hif, were written together with this release's fixes of those units, after reading their RTL. | The top-level tests at the limits, of faults in combination, of the port rules and of MSI-X against resets were written from the interface specification alone, without reading the RTL. review_desc_waits_rsp and be_desc_over_tags came from a read of the RTL. |
 | The coalescing model's state set per vector is bounded in practice, not by construction. | While the host write port is busy in every cycle no deadline passes. A state is dropped when another one covers it (Top-level testbench, Coalescing model), but states that owe different numbers of messages are never merged, and deadlines that differ by a few cycles in opposite directions keep many states apart. `mix_random` seed 2146 (COAL.TIME 1, COAL_TICK 1,000) and `mix_random_x3` seed 2153 (TIME 1, COAL_TICK 4,000), which are not in the suite, still stop with "vector 1 has more than 4096 states". Their states owe anything from no message to 25 after a busy stretch of tens of thousands of cycles. The other 21 of the 23 sweep runs that stopped there no longer do, and 15 of them are in the suite (`mix_random` seeds 2018, 2088, 2105, 2109, 2119, 2131, 2134, 2139, 2153 and 2160, and `mix_random_x3` seeds 2000, 2018, 2023, 2134 and 2166). Of those 15, `mix_random` seed 2018 stops at the cycle limit (the chained SGL issue above) and the others pass. The largest set in the suite (`make test`) is 2,797, in `mix_random_x3` seed 2000. |

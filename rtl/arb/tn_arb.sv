@@ -360,9 +360,12 @@ module tn_arb
   `TN_ASSERT(ArbPickWasPending, !load || candidates[pick], clk_i, rst_ni)
   `TN_ASSERT(ArbNoRegrant, !(load && handshake && (qid_t'(pick) == grant_q.qid)), clk_i, rst_ni)
   `TN_ASSERT(ArbWaitingNotPending, (sq_waiting_i & sq_pending_i) == '0, clk_i, rst_ni)
-  `TN_ASSERT(ArbAdminHeld, !(load && arb_cfg_i.wrr && class_q != CLASS_ADMIN) || !$past(any_admin),
-             clk_i, rst_ni)
-  `TN_ASSERT(ArbUrgentHeld, !(load && arb_cfg_i.wrr && weighted) || !$past(any_urgent), clk_i,
-             rst_ni)
+
+  // The hold is checked against the ports rather than any_admin and
+  // any_urgent, so that a class choice that drops the waiting vector fails
+  `TN_ASSERT(ArbAdminHeld, !(load && arb_cfg_i.wrr && class_q != CLASS_ADMIN)
+             || !$past(sq_pending_i[0] || sq_waiting_i[0]), clk_i, rst_ni)
+  `TN_ASSERT(ArbUrgentHeld, !(load && arb_cfg_i.wrr && weighted)
+             || !$past(|((sq_pending_i | sq_waiting_i) & in_prio[PRIO_URGENT])), clk_i, rst_ni)
 
 endmodule

@@ -1,2 +1,3 @@
 ../checkers/tn_arb_turn_chk.sv
+../checkers/tn_arb_hold_chk.sv
 tn_arb_bind.sv

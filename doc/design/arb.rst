@@ -78,6 +78,13 @@ their OR over 129 bits out of the pick path. The pick itself still searches
 the pending vector only. The first grant after the pending vector was empty
 comes a cycle later than in round robin.
 
+The next class and credits depend on whether a pick is made in this cycle,
+because a pick takes its count from the class credit, and the pick is the
+last signal of the cycle to settle. We therefore work out the class and the
+credits both with and without a pick and let ``load`` choose between them
+at the register inputs, which keeps the credit compare and the reload
+decision off the pick path.
+
 Waiting for the reserve reply
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 

@@ -210,13 +210,10 @@ module tn_arb
   logic [NUM_Q-1:0] present;
   logic any_admin, any_urgent;
   logic [2:0] any_weighted;
-  logic [2:0][CREDIT_W-1:0] credit_next;
   logic [2:0][CREDIT_W-1:0] refund;
   logic [2:0][CREDIT_W-1:0] held_credit;
   logic [2:0][CREDIT_W-1:0] credit_back;
   prio_e refund_prio;
-  logic [2:0] ready_weighted;
-  logic reload;
 
   // An SQ waiting for its reserve reply keeps its class, which then picks
   // nothing until the reply puts the SQ back in the pending vector. The SQ
@@ -264,34 +261,55 @@ module tn_arb
     for (int c = 0; c < 3; c++) begin
       held_credit[c] = add_credit(grant_credit_q[c], refund[c]);
       credit_back[c] = add_credit(credit_q[c], refund[c]);
-      credit_next[c] = credit_back[c];
-      if (drop) begin
-        credit_next[c] = held_credit[c];
-      end else if (load && weighted && (pick_ptr == ptr_e'(c + 1))) begin
-        credit_next[c] = add_credit(credit_q[c] - CREDIT_W'(count), refund[c]);
-      end
-      ready_weighted[c] = any_weighted[c] && (credit_next[c] != '0);
     end
-    reload = (|any_weighted) && !(|ready_weighted);
   end
 
+  // The pick is found late in the cycle, so we choose the class and the
+  // credits both with and without a pick and let load select at the end.
+  // Index 0 is the cycle without a pick and index 1 the cycle with one. A
+  // drop only happens without a pick.
+  logic [1:0][2:0][CREDIT_W-1:0] credit_next;
+  logic [1:0][2:0][CREDIT_W-1:0] credit_choice;
+  logic [1:0][2:0] ready_weighted;
+  logic [1:0] reload;
+  class_e [1:0] class_choice;
+
   always_comb begin
-    credit_d = reload ? weight : credit_next;
-    class_d  = CLASS_NONE;
-    if (any_admin) begin
-      class_d = CLASS_ADMIN;
-    end else if (any_urgent) begin
-      class_d = CLASS_URGENT;
-    end else if (reload) begin
-      class_d = any_weighted[0] ? CLASS_HIGH : (any_weighted[1] ? CLASS_MEDIUM : CLASS_LOW);
-    end else if (ready_weighted[0]) begin
-      class_d = CLASS_HIGH;
-    end else if (ready_weighted[1]) begin
-      class_d = CLASS_MEDIUM;
-    end else if (ready_weighted[2]) begin
-      class_d = CLASS_LOW;
+    for (int c = 0; c < 3; c++) begin
+      credit_next[0][c] = drop ? held_credit[c] : credit_back[c];
+      credit_next[1][c] = credit_back[c];
+      if (weighted && (pick_ptr == ptr_e'(c + 1))) begin
+        credit_next[1][c] = add_credit(credit_q[c] - CREDIT_W'(count), refund[c]);
+      end
+    end
+
+    for (int k = 0; k < 2; k++) begin
+      for (int c = 0; c < 3; c++) begin
+        ready_weighted[k][c] = any_weighted[c] && (credit_next[k][c] != '0);
+      end
+      reload[k] = (|any_weighted) && !(|ready_weighted[k]);
+      credit_choice[k] = reload[k] ? weight : credit_next[k];
+
+      class_choice[k] = CLASS_NONE;
+      if (any_admin) begin
+        class_choice[k] = CLASS_ADMIN;
+      end else if (any_urgent) begin
+        class_choice[k] = CLASS_URGENT;
+      end else if (reload[k]) begin
+        class_choice[k] = any_weighted[0] ? CLASS_HIGH :
+            (any_weighted[1] ? CLASS_MEDIUM : CLASS_LOW);
+      end else if (ready_weighted[k][0]) begin
+        class_choice[k] = CLASS_HIGH;
+      end else if (ready_weighted[k][1]) begin
+        class_choice[k] = CLASS_MEDIUM;
+      end else if (ready_weighted[k][2]) begin
+        class_choice[k] = CLASS_LOW;
+      end
     end
   end
+
+  assign class_d  = load ? class_choice[1] : class_choice[0];
+  assign credit_d = load ? credit_choice[1] : credit_choice[0];
 
   // ------------------------------------------------------------------
   // State

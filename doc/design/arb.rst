@@ -89,28 +89,73 @@ Waiting for the reserve reply
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 tn_qtab takes an SQ out of the pending vector from the grant handshake until
-the reserve reply, which comes four cycles later at the earliest. Because a waiting SQ stays
-present, its class keeps its turn, and the arbiter grants nothing while the
-chosen class has no pending SQ. The arbiter waits in the same way for the
-admin SQ and for the urgent class, so a lower class never takes a grant
-while they hold entries that can be fetched. Once the reply comes, the SQ is pending again if
-it still holds entries, or leaves the class if the grant took its last ones.
+the reserve reply, which comes four cycles later at the earliest. In that
+time the SQ is in the waiting vector and counts as present when we choose
+the class. Its class therefore keeps its turn, and while the chosen class
+has no pending SQ we grant nothing. The admin SQ and the urgent class are
+held in the same way, so a lower class never takes a grant while they hold
+entries that can be fetched. Once the reply comes, the SQ is pending again
+if it still holds entries, or leaves its class if the grant took its last
+ones.
 
-For example, take SQ 1 high, SQ 2 medium and SQ 3 low, all full, burst 1
-and weights 4, 2 and 2. The grants go 1, 1, 1, 1, 2, 2, 3, 3 and then start
-again, so the shares are 0.50, 0.25 and 0.25 whatever the reply latency or
-the pace of freed tags. A class with a single SQ gets at most one grant
+Weighted round robin is therefore not work conserving. If a waiting class
+were passed over, the classes below it would take grants out of turn and
+the shares would drift toward equal turns (0.40, 0.33 and 0.27 for weights
+4, 2 and 2 with one SQ per class). With the hold the shares follow the
+weights whatever the reply latency or the pace of freed tags. For example,
+take SQ 1 high, SQ 2 medium and SQ 3 low, all full, burst 1 and weights 4,
+2 and 2. The grants go 1, 1, 1, 1, 2, 2, 3, 3 and then start again, so the
+shares are 0.50, 0.25 and 0.25.
+
+The cost is the idle cycles of a held class. A class with a single SQ gets
+a grant only after the reply to its last one, which is at most one grant
 every six cycles. The reserve leaves tn_sqf a cycle after the handshake,
 its reply clears the granted bit three cycles later, and the pick and the
 grant register take two more. With more SQs in the class the others fill
-those cycles.
+those cycles. A grant that took the last entries of an SQ also holds the
+class until its reply. Round robin ignores the waiting vector and stays
+work conserving.
 
-The wait always ends. tn_qtab takes a reserve ahead of every source but the
-admin load and doorbells and answers it within 8 cycles, and the waiting
-vector takes the same gates as the pending vector, so fetch stop, an
-empty tag pool, a deleted SQ and ``clr_i`` all take the SQ out of it. A
-blocked SQ is never waiting, as its CQ turned it away in the reply itself.
-Round robin ignores the waiting vector and stays work conserving.
+The hold lasts only while an SQ of the held class is in the waiting vector,
+and every way out of that vector ends it:
+
+=========================  ====================================================
+Case                       How the wait ends
+=========================  ====================================================
+Reserve reply              tn_sqf sends the reserve in the cycle after the
+                           handshake and takes no other grant until tn_qtab
+                           has taken it. tn_qtab lets only the admin load and
+                           doorbells go ahead of it, holds it a cycle behind
+                           an operation on the same SQ, and answers within 8
+                           cycles. Every reply clears the granted bit,
+                           whatever its count.
+CQ full or out of room     The reply that finds no room sets the blocked bit
+                           as it clears the granted bit, so the SQ is neither
+                           pending nor waiting.
+Fetch stop, no tags left   The waiting vector takes the same gates as the
+                           pending vector. The reserve is already out and its
+                           reply still clears the granted bit.
+SQ deleted                 Exists clears, which takes the SQ out of both
+                           vectors, and the reserve in flight gets a count of
+                           0. An SQ created again before that reply waits
+                           until it comes.
+``clr_i``                  tn_qtab, tn_sqf and tn_arb clear their granted
+                           bits, fetch table and class together.
+Grant withdrawn            The grant was never handed over, so its SQ never
+                           waited.
+CC.AMS changed             Round robin takes no class mask, so the hold ends
+                           in the cycle AMS becomes 0. The class is chosen
+                           the same way in both modes.
+=========================  ====================================================
+
+Credit returns only add credit, and the SQ taken in a cycle is still pending
+in that cycle and waiting from the next, so neither opens a gap or adds a
+wait. With an SQ pending, the arbiter is idle for at most the reply wait
+plus two cycles, one to choose the class after the last waiting SQ of the
+held class leaves and one to pick. For a reply within 8 cycles that is 10
+cycles, which the formal task ``arb_hold`` proves. Doorbells ahead of the
+reserve make the wait longer, but tn_sqf takes no grant of any class while
+its reserve waits, so the hold adds no wait of its own.
 
 Grant count
 ^^^^^^^^^^^
@@ -153,11 +198,16 @@ weighted class chosen for a pick has credit and that the count stays within
 credit and weight, that a grant was pending when picked, that the SQ
 taken in a cycle is not picked again in the same cycle, that no SQ is both
 pending and waiting, and that in weighted round robin no other class is
-picked in the cycle after the admin SQ was present, and no weighted class in
-the cycle after an urgent SQ was present. The checker
+picked in the cycle after the admin SQ was pending or waiting on the inputs,
+and no weighted class in the cycle after an urgent SQ was. The checker
 ``tn_arb_turn_chk`` is bound into the unit and top-level simulations and
 proved on 4 SQs (formal task ``arb_turn``). It checks that a grant is taken
 only for a pending SQ, that its count is within the burst and its class
 weight, that no SQ is passed twice by its class pointer while it waits, and
 that in weighted round robin a new grant of a lower class is shown only
 when no admin or urgent SQ was present two cycles before.
+``tn_arb_hold_chk`` is bound in beside it. It checks that a grant shows in
+the cycle after one in which the same SQs were pending and none waited,
+and that the arbiter is never idle with an SQ pending for longer than the
+reply wait plus two cycles. The simulations allow a reply wait of 12
+cycles, and ``arb_hold`` proves it on 4 SQs for a wait of 8.

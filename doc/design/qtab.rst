@@ -51,7 +51,9 @@ where ``tags`` is ``admin_tag_avail_i`` for SQ 0 and ``io_tag_avail_i`` for
 the others. Both come straight from the flops through one AND per bit, and
 no SQ is in both. tn_arb keeps a class's turn for its waiting SQs in weighted
 round robin. Taking the same gates means that fetch stop or an empty pool
-ends that wait as well.
+ends that wait as well. A delete leaves the granted bit set, because the
+reserve already sent for the grant still reaches stage 3 and clears it, and
+an SQ created again before that waits for the old reply.
 
 Pipeline
 ^^^^^^^^

@@ -204,16 +204,22 @@ class Soak {
     }
   }
 
+  // Full as the controller sees it, with every slot but one posted past
+  // the last head doorbell it took
+  bool cq_full(unsigned c) const {
+    const HostCq& h = env.cq[c];
+    return h.exists && h.size && Env::dist(h.head_seen, h.ctl_tail, h.size) == h.size - 1;
+  }
+
   // A command the instance must still be working on: its doorbell has been
-  // taken, it is not a held Asynchronous Event Request, and its CQ has been
-  // reaped long enough that none of its completions can be parked
+  // taken, it is not a held Asynchronous Event Request, and its CQ has room.
+  // Any command on a full CQ may be parked there for as long as the host
+  // leaves it full, so how often the host reaps does not matter.
   const Cmd* busy_command() const {
     if (!env.bar.idle()) return nullptr;
     for (unsigned q = 0; q < NUM_QUEUES; q++) {
       const HostSq& s = env.sq[q];
-      if (s.out.empty()) continue;
-      const HostCq& h = env.cq[s.cqid];
-      if (!h.reap || env.now - cq_resumed[s.cqid] < 2000) continue;
+      if (s.out.empty() || cq_full(s.cqid)) continue;
       for (auto& [cid, c] : s.out)
         if (!(q == 0 && c->opcode() == 0x0c)) return c.get();
     }

@@ -97,6 +97,59 @@ TB_TEST(soak_power) {
   s.report("soak_power");
 }
 
+// A host that polls a CQ without IEN only now and then leaves it full, with
+// completions parked behind its one entry, and the instance may sleep. A read
+// that the back end still holds keeps it awake, even on a CQ the host has
+// stopped reaping, as long as that CQ has room.
+TB_TEST(idle_polled_cq) {
+  Soak s(env, {});
+  if (!co_await bringup(env, 0)) co_return;
+  co_await env.apb.write(F_PWR, 2 | 32u << 16);
+  co_await env.setup_msix(2);
+  if (!co_await env.create_cq(1, 2, 1, false)) co_return;
+  if (!co_await env.create_sq(1, 16, 1)) co_return;
+  if (!co_await env.create_cq(2, 16, 2)) co_return;
+  if (!co_await env.create_sq(2, 16, 2)) co_return;
+
+  // Six reads on CQ 1, which the host does not poll for now
+  env.reap_on_msix = true;
+  env.reap_poll = UINT64_MAX;
+  s.check_idle = true;
+  std::vector<CmdP> parked;
+  for (unsigned i = 0; i < 6; i++) parked.push_back(env.submit(1, env.make_rw(false, 1, 8 * i, 0)));
+  uint64_t t0 = env.now;
+  co_await until([&env, t0] { return env.top->aspm_idle_o || env.now - t0 > 20000; });
+  TB_CHECK(env.top->aspm_idle_o, "aspm_idle_o stays low with only completions parked on CQ 1");
+  TB_CHECK(env.cq[1].posted == 1 && env.sq[1].out.size() == 5,
+           "CQ 1 has %llu entries posted and SQ 1 %zu commands outstanding, expected 1 and 5",
+           (unsigned long long)env.cq[1].posted, env.sq[1].out.size());
+  TB_CHECK(!s.busy_command(), "idle rule counts a command parked on full CQ 1");
+  TB_CHECK(co_await quiesce(env), "quiescence denied with only completions parked on CQ 1");
+  auto wake = env.bar.push(false, R_VS, 0);
+  co_await until([op = wake.get()] { return op->done; });
+
+  // A read on CQ 2 held by the back end, with reaping of CQ 2 paused
+  env.cq[2].reap = false;
+  env.be.hold_rsp = true;
+  auto held = env.submit(2, env.make_rw(false, 1, 256, 7));
+  t0 = env.now;
+  co_await until([&env, t0] { return (env.be.outstanding() && env.bar.idle()) || env.now - t0 > 20000; });
+  TB_CHECK(env.be.outstanding(), "read on SQ 2 never reached the back end");
+  co_await cycles(2000);
+  TB_CHECK(s.busy_command() == held.get(), "idle rule does not count SQ 2 CID %u, held by the back end with room in CQ 2",
+           held->cid);
+  TB_CHECK(!co_await quiesce(env), "quiescence accepted with a read held by the back end");
+
+  // Everything completes once the host polls again
+  env.be.hold_rsp = false;
+  co_await env.wait_done(held);
+  env.cq[2].reap = true;
+  env.reap_poll = 2000;
+  for (auto& c : parked) co_await env.wait_done(c);
+  env.reap_on_msix = false;
+  co_await env.drain();
+}
+
 // Traffic under a slow host, so that many host data reads are out when a
 // controller reset or FLR begins. No new buffer burst or host data write
 // may start once the reset has begun.

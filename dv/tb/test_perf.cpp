@@ -50,38 +50,100 @@ static Task<bool> many_queues(Env& env, unsigned n, unsigned size) {
   co_return true;
 }
 
-static Task<> random_512(Env& env, const char* name, Traffic::Maker make = nullptr) {
-  if (!co_await many_queues(env, 64, 32)) co_return;
-  // Each queue is kept 16 deep
+// One-block reads kept at the given depth on each of SQs 1 to n
+static std::vector<std::shared_ptr<Traffic>> reads_per_sq(Env& env, unsigned n, unsigned depth, unsigned count,
+                                                          Traffic::Maker make) {
   std::vector<std::shared_ptr<Traffic>> all;
   auto pool = std::make_shared<LbaPool>(1ull << 24);
-  for (unsigned q = 1; q <= 64; q++) {
+  for (unsigned q = 1; q <= n; q++) {
     auto t = std::make_shared<Traffic>();
     t->make = make;
     t->queues = {q};
-    t->depth = 16;
-    t->count = 64;
+    t->depth = depth;
+    t->count = count;
     t->write_share = 0.0;
     t->min_blocks = t->max_blocks = 1;
     sched().spawn(run_traffic(env, t, pool));
     all.push_back(t);
   }
-  auto done = [all] {
-    unsigned n = 0;
-    for (auto& t : all) n += t->done;
-    return n;
-  };
-  co_await until([&done] { return done() >= 512; });
-  uint64_t t0 = env.now, n0 = done();
-  co_await until([&done] { return done() >= 3584; });
-  double per = (double)(env.now - t0) / (done() - n0);
-  std::printf("FIGURE %s %.1f cycles per command over 64 queues (target 40)\n", name, per);
-  TB_CHECK(per <= 40.0, "%s: one command every %.1f cycles", name, per);
-  co_await until([&done] { return done() == 64 * 64; });
+  return all;
+}
+
+static unsigned completed(const std::vector<std::shared_ptr<Traffic>>& all) {
+  unsigned n = 0;
+  for (auto& t : all) n += t->done;
+  return n;
+}
+
+// Commands completed by each SQ between the 512th and the 3584th completion
+struct RateWindow {
+  double cycles_per_command;
+  std::vector<unsigned> by_sq;
+};
+
+static Task<RateWindow> rate_window(Env& env, const std::vector<std::shared_ptr<Traffic>>& all) {
+  co_await until([&all] { return completed(all) >= 512; });
+  uint64_t t0 = env.now, n0 = completed(all);
+  std::vector<unsigned> before;
+  for (auto& t : all) before.push_back(t->done);
+  co_await until([&all] { return completed(all) >= 3584; });
+  RateWindow w{(double)(env.now - t0) / (completed(all) - n0), {}};
+  for (size_t i = 0; i < all.size(); i++) w.by_sq.push_back(all[i]->done - before[i]);
+  co_return w;
+}
+
+static Task<> random_512(Env& env, const char* name, Traffic::Maker make = nullptr) {
+  if (!co_await many_queues(env, 64, 32)) co_return;
+  // Each queue is kept 16 deep
+  auto all = reads_per_sq(env, 64, 16, 64, make);
+  RateWindow w = co_await rate_window(env, all);
+  std::printf("FIGURE %s %.1f cycles per command over 64 queues (target 40)\n", name, w.cycles_per_command);
+  TB_CHECK(w.cycles_per_command <= 40.0, "%s: one command every %.1f cycles", name, w.cycles_per_command);
+  co_await until([&all] { return completed(all) == 64 * 64; });
   co_await env.drain();
 }
 
 TB_TEST(perf_rand_512) { co_await random_512(env, "random_512b_reads"); }
+
+// The same reads under weighted round robin, with SQ q in class (q - 1) % 4.
+// The host keeps every SQ at its depth until the window closes.
+static Task<> weighted_random_512(Env& env, const char* name, unsigned sqs, unsigned depth, uint32_t arb) {
+  co_await env.fw_init();
+  co_await env.apb.write(F_ARB, arb);
+  if (!co_await env.enable(64, 1)) co_return;
+  for (unsigned q = 1; q <= sqs; q++) {
+    co_await env.setup_msix(q);
+    if (!co_await env.create_pair(q, 2 * depth, q, (q - 1) % 4)) co_return;
+  }
+
+  auto all = reads_per_sq(env, sqs, depth, 1000000, nullptr);
+  RateWindow w = co_await rate_window(env, all);
+  unsigned by_class[4]{};
+  for (unsigned q = 1; q <= sqs; q++) by_class[(q - 1) % 4] += w.by_sq[q - 1];
+  std::printf("FIGURE %s %.1f cycles per command over %u SQs of depth %u, ARB %08x, commands by class urgent=%u "
+              "high=%u medium=%u low=%u (target 40)\n",
+              name, w.cycles_per_command, sqs, depth, arb, by_class[0], by_class[1], by_class[2], by_class[3]);
+  TB_CHECK(w.cycles_per_command <= 40.0, "%s: one command every %.1f cycles", name, w.cycles_per_command);
+
+  for (auto& t : all) t->stop = true;
+  co_await until([&all] {
+    for (auto& t : all)
+      if (t->inflight) return false;
+    return true;
+  });
+  co_await env.drain();
+}
+
+// The 64 queues of perf_rand_512 at the reset value of ARB (bursts of 1,
+// every weight 1). The 16 urgent SQs always hold rung entries here, so they
+// take every fetch in the window.
+TB_TEST(perf_wrr_rand_512) { co_await weighted_random_512(env, "wrr_random_512b_reads", 64, 16, 0); }
+
+// Sixteen SQs 32 deep, bursts of 8 and weights 8, 4 and 2. Each command
+// takes 18 host W beats (data, CQE and MSI-X), which sets the rate here.
+TB_TEST(perf_wrr_rand_512_16sq) {
+  co_await weighted_random_512(env, "wrr_16sq_random_512b_reads", 16, 32, 3 | 1 << 8 | 3 << 16 | 7 << 24);
+}
 
 // Depth-24 mixed reads and writes of 1 to 64 blocks. Reads load the host W
 // channel and writes the R channel, so at 32 bytes a cycle each way the

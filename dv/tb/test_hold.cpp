@@ -414,6 +414,7 @@ static std::vector<CmdP> load_three(Env& env, unsigned urgent, unsigned others, 
 TB_TEST(hold_reset_sweep) {
   auto ledger = watch_fetches(env);
   uint64_t lba = 0;
+  unsigned passing_total = 0;
   const HoldEvent events[] = {EVENT_CC,  EVENT_FLR, EVENT_QCHAN, EVENT_PIN, EVENT_CC,  EVENT_FLR,
                               EVENT_QCHAN, EVENT_CC, EVENT_FLR,   EVENT_PIN, EVENT_CC, EVENT_QCHAN};
   for (unsigned round = 0; round < std::size(events) && !log().failed; round++) {
@@ -467,19 +468,37 @@ TB_TEST(hold_reset_sweep) {
       if (!co_await hold_queues(env, next_ams)) co_return;
     }
 
-    // The epoch after it
+    // The epoch after it, where a grant left over would show as a wrong order
+    const unsigned ams = event == EVENT_QCHAN ? 1 : next_ams;
+    auto previous_b = env.bar.on_write_b;
+    auto log = log_doorbells(env, 4);
+    auto reads = watch_sqe_reads(env);
     std::vector<CmdP> cmds = load_three(env, 12, 40, lba);
     uint64_t t0 = env.now;
     co_await until([&cmds, &env, t0] {
       return std::all_of(cmds.begin(), cmds.end(), [](const CmdP& c) { return c->done; }) || env.now - t0 > 300000;
     });
     check_exactly_once(*ledger, cmds, what);
-    note("%s: next epoch AMS %u, %zu commands read once and completed", what,
-         event == EVENT_QCHAN ? 1 : next_ams, cmds.size());
+    if (ams) {
+      uint64_t urgent = 0;
+      unsigned passing = 0;
+      for (auto& r : *reads) {
+        if (r.sq == 1) urgent += r.entries;
+        passing += (r.sq == 2 || r.sq == 3) && log->rung_by(1, r.cycle) > urgent;
+      }
+      passing_total += passing;
+      TB_CHECK(passing <= 1, "%s: %u SQE reads of SQ 2 or 3 while urgent SQ 1 had entries rung", what, passing);
+    } else {
+      round_robin_waits(*reads, *log, {0, 0, 0, 0}, 1, {4}, what);
+    }
+    env.bar.on_write_b = previous_b;
+    env.on_sqe_read = nullptr;
     co_await env.drain();
     if (!co_await env.disable()) co_return;
   }
-  std::printf("FIGURE hold_reset_sweep %zu rounds, %u entries read twice\n", std::size(events), ledger->twice);
+  std::printf("FIGURE hold_reset_sweep %zu rounds, %u entries read twice, %u lower reads passing the urgent SQ in "
+              "the weighted epochs after the event\n",
+              std::size(events), ledger->twice, passing_total);
 }
 
 // Urgent SQ 1 is deleted while it is read one entry per grant, so its

@@ -277,6 +277,7 @@ TB_TEST(hold_tags_full) {
 struct Topper {
   bool stop = false;
   uint64_t lba = 0;
+  std::vector<CmdP> placed;
 };
 
 static Task<> keep_full(Env& env, std::vector<unsigned> sqs, std::shared_ptr<Topper> t) {
@@ -285,8 +286,8 @@ static Task<> keep_full(Env& env, std::vector<unsigned> sqs, std::shared_ptr<Top
       HostSq& s = env.sq[q];
       unsigned placed = 0;
       while (!env.sq_full(q) && s.out.size() + 1 < s.size) {
-        env.submit(q, chance(0.5) ? env.make_flush(1) : env.make_rw(false, 1, t->lba = (t->lba + 8) % (1u << 20), 0),
-                   false);
+        t->placed.push_back(env.submit(
+            q, chance(0.5) ? env.make_flush(1) : env.make_rw(false, 1, t->lba = (t->lba + 8) % (1u << 20), 0), false));
         placed++;
       }
       if (placed) env.ring_sq(q);
@@ -609,6 +610,74 @@ TB_TEST(hold_delete_create) {
               (unsigned long long)read[4], (unsigned long long)read[5], passing);
   TB_CHECK(passing <= 1, "%u SQE reads of the high or low class while an urgent SQ had entries rung", passing);
   co_await env.drain();
+}
+
+// Stops reaping one CQ at a time for a while, so that it fills and parks
+static Task<> pause_reaping(Env& env, unsigned cqs, std::shared_ptr<Topper> t) {
+  while (!t->stop) {
+    unsigned c = urand(1, cqs);
+    env.cq[c].reap = false;
+    co_await cycles(urand(500, 5000));
+    env.cq[c].reap = true;
+    co_await cycles(urand(200, 3000));
+  }
+}
+
+// Eight to sixteen SQs of 2 to 8 entries in random classes, on two to six
+// CQs of 2 to 16 entries whose reaping pauses. Three epochs run weighted
+// round robin, round robin and weighted round robin again, each ended by a
+// controller reset in mid-traffic or by a drain.
+TB_TEST(hold_tiny_queues) {
+  const unsigned sqs = urand(8, 16), cqs = urand(2, 6);
+  std::vector<unsigned> prio(sqs + 1), cq(sqs + 1), size(sqs + 1), cq_size(cqs + 1);
+  for (unsigned c = 1; c <= cqs; c++) cq_size[c] = urand(2, 16);
+  for (unsigned q = 1; q <= sqs; q++) {
+    prio[q] = urand(URGENT, LOW);
+    cq[q] = q <= cqs ? q : urand(1, cqs);
+    size[q] = urand(2, 8);
+  }
+  std::vector<unsigned> all;
+  for (unsigned q = 1; q <= sqs; q++) all.push_back(q);
+  auto ledger = watch_fetches(env);
+  unsigned resets = 0, drained = 0;
+  size_t checked = 0;
+
+  for (unsigned epoch = 0; epoch < 3 && !log().failed; epoch++) {
+    const unsigned ams = epoch == 1 ? 0 : 1;
+    char what[64];
+    std::snprintf(what, sizeof what, "epoch %u, AMS %u", epoch, ams);
+    co_await env.fw_init();
+    co_await env.apb.write(F_ARB, arb_value(urand(0, 7), urand(0, 15), urand(0, 15), urand(0, 15)));
+    if (!co_await env.enable(32, ams)) co_return;
+    for (unsigned c = 1; c <= cqs; c++) {
+      co_await env.setup_msix(c);
+      if (!co_await env.create_cq(c, cq_size[c], c)) co_return;
+    }
+    for (unsigned q = 1; q <= sqs; q++)
+      if (!co_await env.create_sq(q, size[q], cq[q], prio[q])) co_return;
+
+    auto topper = std::make_shared<Topper>();
+    sched().spawn(keep_full(env, all, topper));
+    sched().spawn(pause_reaping(env, cqs, topper));
+    co_await cycles(urand(20000, 40000));
+    topper->stop = true;
+    if (epoch < 2 && chance(0.5)) {
+      any_status_all(env);
+      co_await write_cc(env, 6 << 16 | 4 << 20 | ams << 11);
+      if (!co_await reset_done(env, false, 400000)) co_return;
+      resets++;
+      continue;
+    }
+    for (unsigned c = 1; c <= cqs; c++) env.cq[c].reap = true;
+    co_await env.drain();
+    check_exactly_once(*ledger, topper->placed, what);
+    checked += topper->placed.size();
+    drained++;
+    if (!co_await env.disable()) co_return;
+  }
+  std::printf("FIGURE hold_tiny_queues %u SQs on %u CQs, %u resets in mid-traffic, %u epochs drained, %zu commands "
+              "read once and completed\n",
+              sqs, cqs, resets, drained, checked);
 }
 
 }  // namespace tb

@@ -13,7 +13,6 @@ struct FetchLedger {
     uint64_t cycle = 0;
   };
   std::map<const Cmd*, Entry> cmds;
-  std::vector<std::pair<uint64_t, const Cmd*>> order;
   unsigned twice = 0;
 
   unsigned reads_of(unsigned q) const {
@@ -44,7 +43,6 @@ static std::shared_ptr<FetchLedger> watch_fetches(Env& env) {
       auto& entry = ledger->cmds[it->second.get()];
       entry.cmd = it->second;
       entry.cycle = env.now;
-      ledger->order.push_back({env.now, it->second.get()});
       if (++entry.reads == 2 && !ledger->twice++)
         fail("SQ %d entry %u (CID %u) read a second time @%llu", q, e, cid, (unsigned long long)env.now);
     }
@@ -166,7 +164,11 @@ static Task<> cq_full_hold(Env& env, unsigned blocked) {
   co_await until([&env] { return !env.outstanding(); });
 
   // The exception ends with the head doorbell and the last parked CQE
-  uint64_t freed = heads->empty() ? UINT64_MAX : heads->front();
+  if (heads->empty()) {
+    fail("%s: no head doorbell on its CQ after the reaping resumed", name);
+    co_return;
+  }
+  uint64_t freed = heads->front();
   for (auto c : parked) freed = std::max(freed, c->completed);
   freed += DOORBELL_EFFECT;
   unsigned passing = 0, judged = 0, read = 0;

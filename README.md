@@ -366,6 +366,7 @@ emitter with the walker), which is not done. So no release is named after
 | Host-to-buffer moves at a PRP1 offset that is not a multiple of 32 bytes run at 0.94 host beats a cycle, against 1.000 aligned (`test`, unit dma/h2c_rate_offset at offsets 4, 12, 20 and 28). | A read that ends inside a chunk shares its last buffer beat with the next read, and each writes its own part, so a 4 KiB chunk at offset 4 takes 136 buffer W beats for 129 host beats. That is still about 14.5 GB/s at 480 MHz. |
 | Under weighted round robin the shares follow the weights over many rounds, not within each round. | Entries that tn_sqf could not reserve go back to their class as a refund, and a refund that arrives after the credits were reloaded counts in the next round. A refund to a class with no SQ pending or waiting for its reserve reply is lost at the reload. |
 | Under weighted round robin a class whose SQs all wait for their reserve reply holds the arbiter, so a class with one SQ gets at most one grant every six cycles and nothing else is granted in between. | The class keeps its turn until the reply so that the admin SQ and the urgent class go first and the weights set the shares (unit tests `arb/urgent_waits`, `arb/admin_waits`, `arb/weighted_waits` and `arb/weighted_waits_fast`). A grant that took an SQ's last entries also holds the class until its reply. Round robin does not wait. |
+| The `hold_` tests of the weighted round robin hold cannot see at the ports whether a reset, a quiescence request or a Delete I/O SQ met an SQ that waited for its reserve reply. | Grants are not seen at the ports, and a wait lasts a few cycles. `hold_reset_sweep` places the event 0 to 24 cycles after the doorbell of an urgent SQ whose grant takes its last entries, with the other classes streaming, and `hold_delete_create` deletes an SQ that is read one entry per grant on a fast host, so many of those events should meet a wait, but no run shows that one did. A quiescence request in that window is always denied, because commands are in flight, so the stop and wake in `hold_reset_sweep` come only once the instance is idle. `hold_cq_full_urgent` and `hold_cq_full_admin` excuse one lower-class read after the CQ is freed, a grant that can be chosen while the fetch table is full, so a design that passed the higher SQ exactly once there would not be caught. |
 | The reset-matrix queue-delete tests (`reset_matrix_qdelete_*`) never issue a CQE of the deleted SQ after the OUTSTANDING read that returned 0, so their order check judges nothing. | `collide_delete_outstanding` does on every seed (6 to 8 CQEs judged per run), and its last CQE came at the fourth AW handshake after the read, the bound itself. |
 | The unit testbenches of tn_arb, tn_dma, tn_irq and tn_sqf, and the new unit tests of tn_hif, were written together with this release's fixes of those units, after reading their RTL. | The top-level tests at the limits, of faults in combination, of the port rules and of MSI-X against resets were written from the interface specification alone, without reading the RTL. review_desc_waits_rsp and be_desc_over_tags came from a read of the RTL. |
 | The coalescing model's state set per vector is bounded in practice, not by construction. | While the host write port is busy in every cycle no deadline passes. A state is dropped when another one covers it (Top-level testbench, Coalescing model), but states that owe different numbers of messages are never merged, and deadlines that differ by a few cycles in opposite directions keep many states apart. `mix_random` seed 2146 (COAL.TIME 1, COAL_TICK 1,000) and `mix_random_x3` seed 2153 (TIME 1, COAL_TICK 4,000), which are not in the suite, still stop with "vector 1 has more than 4096 states". Their states owe anything from no message to 25 after a busy stretch of tens of thousands of cycles. The other 21 of the 23 sweep runs that stopped there no longer do, and 15 of them are in the suite (`mix_random` seeds 2018, 2088, 2105, 2109, 2119, 2131, 2134, 2139, 2153 and 2160, and `mix_random_x3` seeds 2000, 2018, 2023, 2134 and 2166). Of those 15, `mix_random` seed 2018 stops at the cycle limit (the chained SGL issue above) and the others pass. The largest set in the suite (`make test`) is 2,797, in `mix_random_x3` seed 2000. |

@@ -465,6 +465,17 @@ class Soak {
     c.sgl_intent = -1;
   }
 
+  // An I/O command with its completion allowance
+  void submit(unsigned q, const CmdP& c) {
+    auto done = c->on_done;
+    c->on_done = [this, done](Cmd& d) {
+      allowance.erase(&d);
+      if (done) done(d);
+    };
+    env.submit(q, c);
+    allowance[c.get()] = bound_now();
+  }
+
   Task<> traffic(unsigned g) {
     while (alive(g)) {
       if (io_out >= depth) {
@@ -484,9 +495,7 @@ class Soak {
       CmdP c = make_io(region_ns, region);
       maybe_fail_read(*c);
       unsigned e = epoch;
-      allowance[c.get()] = COMPLETION_BOUND + (bytes_outstanding() + c->len) / 2;
       c->on_done = [this, region_ns, region, e](Cmd& d) {
-        allowance.erase(&d);
         if (e == epoch) {
           if (region_ns >= 0) pool[region_ns]->give(region);
           io_out--;
@@ -500,7 +509,7 @@ class Soak {
       };
       io_out++;
       submitted++;
-      env.submit(q, c);
+      submit(q, c);
       co_await cycles(urand(0, chance(0.1) ? 400 : 8));
     }
   }

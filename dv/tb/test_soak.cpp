@@ -186,4 +186,39 @@ TB_TEST(flr_dispatch_stop) {
   co_await s.epochs(kinds, 3000, 8000, 5000, "flr_dispatch_stop");
 }
 
+// A read of 4-byte blocks, four to a segment, chains 736 segments, and each
+// segment read waits for the one before it. At a host latency of 500 to
+// 3,000 cycles that takes about 1.3 million cycles, and the commands queued
+// behind it on its SQ finish only after it. The soak's bounds must allow it.
+TB_TEST(soak_long_chain) {
+  Soak s(env, {.churn = false, .pause_cqs = false, .aer = false});
+  if (!co_await bringup(env, 1, 64)) co_return;
+  env.host.lat_min = 500;
+  env.host.lat_max = 3000;
+
+  // Soak checks as in an epoch
+  s.cq_resumed.assign(NUM_QUEUES, 0);
+  s.epoch_start = env.now;
+  s.running = true;
+
+  SglOpts o;
+  o.layout = SglOpts::CHAIN;
+  o.chain_every = 5;
+  o.min_block = o.max_block = 4;
+  CmdP chain = env.make_rw(false, 1, 0, 22, o);
+  s.submit(1, chain);
+  std::vector<CmdP> behind;
+  for (unsigned i = 0; i < 4; i++) {
+    behind.push_back(env.make_rw(i == 3, 1, 4096 * (i + 1), urand(0, 31)));
+    s.submit(1, behind.back());
+  }
+
+  co_await env.wait_done(chain);
+  for (auto& c : behind) co_await env.wait_done(c);
+  uint64_t took = chain->completed - chain->submitted;
+  std::printf("FIGURE soak_long_chain segments=%zu cycles=%llu per_segment=%.0f\n", chain->segments.size(),
+              (unsigned long long)took, (double)took / (double)chain->segments.size());
+  co_await s.final_drain();
+}
+
 }  // namespace tb

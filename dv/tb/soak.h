@@ -10,7 +10,8 @@ inline constexpr const char* END_NAMES[] = {"CC.EN", "FLR", "normal shutdown", "
 
 // A command must complete within this many cycles of its submission, or of
 // the last time its CQ started being reaped again, plus one cycle for every
-// two bytes of data outstanding when it was submitted
+// two bytes of data outstanding when it was submitted and one host round
+// trip for every segment read that the SGLs outstanding then need
 inline constexpr uint64_t COMPLETION_BOUND = 150000;
 
 // Disjoint regions of 4,096 blocks in one half of a namespace, so that the
@@ -222,13 +223,24 @@ class Soak {
 
   bool alive(unsigned g) const { return running && g == gen; }
 
-  uint64_t bytes_outstanding() const {
+  // Reads of one segment may overlap, but the next segment is known only
+  // once the read holding its descriptor is back, so we count every read
+  // of at most 512 bytes as a round trip at the longest host latency
+  static uint64_t segment_reads(const Cmd& c) {
     uint64_t n = 0;
-    for (unsigned q = 0; q < NUM_QUEUES; q++)
-      for (auto& [cid, c] : env.sq[q].out) n += c->len;
+    for (const SglSegment& g : c.segments) n += ((g.addr & 511) + g.len + 511) / 512;
     return n;
   }
-  uint64_t bound_now() const { return COMPLETION_BOUND + bytes_outstanding() / 2; }
+
+  uint64_t bound_now() const {
+    uint64_t bytes = 0, reads = 0;
+    for (unsigned q = 0; q < NUM_QUEUES; q++)
+      for (auto& [cid, c] : env.sq[q].out) {
+        bytes += c->len;
+        reads += segment_reads(*c);
+      }
+    return COMPLETION_BOUND + bytes / 2 + reads * env.host.lat_max;
+  }
 
   void check_bound() {
     uint64_t fallback = bound_now();
@@ -465,7 +477,8 @@ class Soak {
     c.sgl_intent = -1;
   }
 
-  // An I/O command with its completion allowance
+  // An I/O command with its completion allowance. The run's cycle limit
+  // moves by the round trips of its segment reads, as the allowance does.
   void submit(unsigned q, const CmdP& c) {
     auto done = c->on_done;
     c->on_done = [this, done](Cmd& d) {
@@ -474,6 +487,7 @@ class Soak {
     };
     env.submit(q, c);
     allowance[c.get()] = bound_now();
+    env.max_cycles += segment_reads(*c) * env.host.lat_max;
   }
 
   Task<> traffic(unsigned g) {

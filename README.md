@@ -361,14 +361,14 @@ emitter with the walker), which is not done. So no release is named after
 | An Abort matches a command only at decode or before its next chunk, so a command whose chunks are all at the back end is not aborted and the slot closes as not aborted. | Abort is best effort. A cancel-one is sent only for a command that still had chunks to dispatch. |
 | A coalescing timer can fire up to 512 ticks late with a very small COAL_TICK and a stalled host. | Stamps are 9 bits. |
 | Two mutant proofs are not eqy or mcy runs: m07 uses Yosys equivalence passes at the `TN_SMALL` sizes, and m08 and m30 a SymbiYosys miter under the read channel rules. | eqy cuts at every matched flop, and the m07 fault is masked by a second flop (the partition of `irq_valid_o` fails there). eqy takes no assumptions, which m08 and m30 need. |
-| A chained SGL costs one host round trip per segment, and the SGL walker follows only the head command's chain while it waits, so lists of tiny data blocks on short chains move slowly and hold up the commands behind them. | The architecture accepts one round trip per segment, but not the lack of overlap between commands. `sgl_block_sizes_unbounded` and `sgl_prp_mix_unbounded` (blocks from 4 bytes, chains every 2 to 64 descriptors) need 2.5 to 4.8 million cycles and fail at the 2,000,000-cycle limit at every suite seed, as does `mix_random` seed 2018 (2,213,708 cycles). Every check passed when those runs were given more cycles. `sgl_block_sizes` and `sgl_prp_mix` run the same lists with the segment reads of each list bounded, and pass. |
+| A chained SGL costs one host round trip per segment, and the SGL walker follows only the head command's chain while it waits, so lists of tiny data blocks on short chains move slowly and hold up the commands behind them. | The architecture accepts one round trip per segment, but not the lack of overlap between commands. `sgl_block_sizes_unbounded` and `sgl_prp_mix_unbounded` (blocks from 4 bytes, chains every 2 to 64 descriptors) need 2.5 to 4.8 million cycles and fail at the 2,000,000-cycle limit at every suite seed. Every check passed when those runs were given more cycles. `sgl_block_sizes` and `sgl_prp_mix` run the same lists with the segment reads of each list bounded, and pass. The soak tests allow every segment read a round trip at the longest host latency, in the completion bound and in the cycle limit. `mix_random` seeds 2018 and 2105 and `mix_random_x3` seed 1018, each held up by one command of 2,189, 736 or 2,367 segments, pass in 2,213,708, 2,264,985 and 4,435,446 cycles. |
 | The read beat buffers of tn_hif take 55 register-file macros (32 KiB for tn_dma alone). | Data reads must cover 1,000 cycles of host latency at full rate with R never held, so tn_dma's buffer holds all 64 reads of 16 beats. |
 | Host-to-buffer moves at a PRP1 offset that is not a multiple of 32 bytes run at 0.94 host beats a cycle, against 1.000 aligned (`test`, unit dma/h2c_rate_offset at offsets 4, 12, 20 and 28). | A read that ends inside a chunk shares its last buffer beat with the next read, and each writes its own part, so a 4 KiB chunk at offset 4 takes 136 buffer W beats for 129 host beats. That is still about 14.5 GB/s at 480 MHz. |
 | Under weighted round robin the shares follow the weights over many rounds, not within each round. | Entries that tn_sqf could not reserve go back to their class as a refund, and a refund that arrives after the credits were reloaded counts in the next round. A refund to a class with no SQ pending or waiting for its reserve reply is lost at the reload. |
 | Under weighted round robin a class whose SQs all wait for their reserve reply holds the arbiter, so a class with one SQ gets at most one grant every six cycles and nothing else is granted in between. | The class keeps its turn until the reply so that the admin SQ and the urgent class go first and the weights set the shares (unit tests `arb/urgent_waits`, `arb/admin_waits`, `arb/weighted_waits` and `arb/weighted_waits_fast`). A grant that took an SQ's last entries also holds the class until its reply. Round robin does not wait. |
 | The reset-matrix queue-delete tests (`reset_matrix_qdelete_*`) never issue a CQE of the deleted SQ after the OUTSTANDING read that returned 0, so their order check judges nothing. | `collide_delete_outstanding` does on every seed (6 to 8 CQEs judged per run), and its last CQE came at the fourth AW handshake after the read, the bound itself. |
 | The unit testbenches of tn_arb, tn_dma, tn_irq and tn_sqf, and the new unit tests of tn_hif, were written together with this release's fixes of those units, after reading their RTL. | The top-level tests at the limits, of faults in combination, of the port rules and of MSI-X against resets were written from the interface specification alone, without reading the RTL. review_desc_waits_rsp and be_desc_over_tags came from a read of the RTL. |
-| The coalescing model's state set per vector is bounded in practice, not by construction. | While the host write port is busy in every cycle no deadline passes. A state is dropped when another one covers it (Top-level testbench, Coalescing model), but states that owe different numbers of messages are never merged, and deadlines that differ by a few cycles in opposite directions keep many states apart. `mix_random` seed 2146 (COAL.TIME 1, COAL_TICK 1,000) and `mix_random_x3` seed 2153 (TIME 1, COAL_TICK 4,000), which are not in the suite, still stop with "vector 1 has more than 4096 states". Their states owe anything from no message to 25 after a busy stretch of tens of thousands of cycles. The other 21 of the 23 sweep runs that stopped there no longer do, and 15 of them are in the suite (`mix_random` seeds 2018, 2088, 2105, 2109, 2119, 2131, 2134, 2139, 2153 and 2160, and `mix_random_x3` seeds 2000, 2018, 2023, 2134 and 2166). Of those 15, `mix_random` seed 2018 stops at the cycle limit (the chained SGL issue above) and the others pass. The largest set in the suite (`make test`) is 2,797, in `mix_random_x3` seed 2000. |
+| The coalescing model's state set per vector is bounded in practice, not by construction. | While the host write port is busy in every cycle no deadline passes. A state is dropped when another one covers it (Top-level testbench, Coalescing model), but states that owe different numbers of messages are never merged, and deadlines that differ by a few cycles in opposite directions keep many states apart. `mix_random` seed 2146 (COAL.TIME 1, COAL_TICK 1,000) and `mix_random_x3` seed 2153 (TIME 1, COAL_TICK 4,000), which are not in the suite, still stop with "vector 1 has more than 4096 states". Their states owe anything from no message to 25 after a busy stretch of tens of thousands of cycles. The other 21 of the 23 sweep runs that stopped there no longer do, and 15 of them are in the suite (`mix_random` seeds 2018, 2088, 2105, 2109, 2119, 2131, 2134, 2139, 2153 and 2160, and `mix_random_x3` seeds 2000, 2018, 2023, 2134 and 2166). All 15 pass. The largest set in the suite (`make test`) is 2,797, in `mix_random_x3` seed 2000. |
 | The coalescing model may miss a lost MSI-X message while the host write port stays busy. | A deadline moves on by every busy cycle, so an owed message is not overdue while the port stays busy, and the vector's later messages can take its place in order until the end of the run or a reset clears what is owed. A probe that hid one message from the model, in a copy that is not committed, failed `coal_threshold_time` and `coal_exact_random` seed 1, `mix_random` seeds 7 and 2153 and `mix_random_x3` seed 1018. It passed in `mix_random_x3` seed 2000, where hidden messages 100 to 300 included one of the admin vector, which never coalesces, and that run ends with `rst_ni`. It also passed in `mix_random` seed 7 with message 100 hidden, a coalesced message that may have been explained by another split of its CQEs. The model before the current merge also misses message 100 of `mix_random` seed 7 and messages 100 and 200 of `mix_random_x3` seed 2000, where it then stops at the state limit in the same cycle as without the probe. |
 | The specification bounds the host write queue at four writes but does not give its admission rule, and with AWREADY held the queue was seen to take fewer (a third CQE is refused behind two CQEs, a CQE behind two data bursts). | No test can build a full queue from the ports, so `msix_mask_withdraw` builds the wait for the host write queue from two queued releases, which the specification's limit of two waiting messages covers. |
 | `errmix_stray_ar_held` cannot tell from the ports whether a stray R beat met a read that the block had granted and not yet shown on AR. | Grants are not seen at the ports. Its figure `ahead_of_ar` counts the strays whose ID came out on AR before AR next went idle, an upper bound on those meetings (6, 6 and 5 of 32 strays on suite seeds 1, 2 and 3 in `test`). `stray_before_ar` and the unit test `hif/ar_stray` make the meeting on purpose with the read whose AR is presented. |

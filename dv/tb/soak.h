@@ -218,9 +218,13 @@ class Soak {
   // leaves it full, so how often the host reaps does not matter.
   const Cmd* busy_command() const {
     if (!env.bar.idle()) return nullptr;
+
+    // A descriptor the back end has not answered is in flight whatever its
+    // CQ holds, so a full CQ excuses nothing then
+    bool backend_busy = !env.be.idle();
     for (unsigned q = 0; q < NUM_QUEUES; q++) {
       const HostSq& s = env.sq[q];
-      if (s.out.empty() || cq_full(s.cqid)) continue;
+      if (s.out.empty() || (cq_full(s.cqid) && !backend_busy)) continue;
       for (auto& [cid, c] : s.out)
         if (!(q == 0 && c->opcode() == 0x0c)) return c.get();
     }

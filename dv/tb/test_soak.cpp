@@ -274,4 +274,34 @@ TB_TEST(soak_long_chain) {
   co_await s.final_drain();
 }
 
+// A read whose SGL is a chain of 4-byte blocks, one to a segment (two in the
+// last), needs a host round trip for every block. At a host latency of 3,000
+// cycles its 127 segments take about 390,000 cycles, and a PRP read rung
+// behind it on the other SQ waits for that walk in dispatch. Both must be
+// within the soak's completion bound, which holds for every command of the
+// soak tests.
+TB_TEST(soak_slow_sgl_walk) {
+  Soak s(env, {.max_pairs = 2, .admin_rate = 0, .churn = false, .pause_cqs = false, .aer = false});
+  if (!co_await s.bring_up()) co_return;
+  env.host.lat_min = env.host.lat_max = 3000;
+  env.host.bp = 0.0;
+
+  SglOpts chain;
+  chain.layout = SglOpts::CHAIN;
+  chain.chain_every = 2;
+  chain.min_block = chain.max_block = 4;
+  auto walk = env.make_rw(false, 1, 0, 0, chain);
+  s.submit(1, walk);
+  co_await cycles(100);
+  auto behind = env.make_rw(false, 1, 4096, 7);
+  s.submit(2, behind);
+
+  co_await until([&walk, &behind] { return walk->done && behind->done; });
+  TB_CHECK(walk->segments.size() == 127, "test bug: the SGL has %zu segments", walk->segments.size());
+  std::printf("FIGURE soak_slow_sgl_walk walk=%llu behind=%llu cycles\n",
+              (unsigned long long)(walk->completed - walk->submitted),
+              (unsigned long long)(behind->completed - behind->submitted));
+  co_await s.final_drain();
+}
+
 }  // namespace tb

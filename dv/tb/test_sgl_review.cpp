@@ -552,4 +552,37 @@ TB_TEST(sgl_walk_abort) {
   co_await env.drain();
 }
 
+// A 12 KiB read whose last chunk is four 1 KiB blocks, two in each of two
+// segments, so the chunk's second piece waits for the second segment read. A controller reset
+// then closes that chunk part way in, and the closed chunk's drop, with the
+// two chunks before it, makes up the full chunk count before the trimming
+// STOP arrives with the same count. The command must still ask for its
+// completion once.
+TB_TEST(sgl_reset_last_chunk) {
+  if (!co_await bringup(env, 1, 64)) co_return;
+  env.host.lat_min = env.host.lat_max = 3000;
+  env.fw_auto_ack_reset = false;
+
+  // One read of each segment, the second issued once the first is back
+  SglShape s;
+  s.blocks = {4096, 4096, 1024, 1024, 1024, 1024};
+  s.segments = {4, 2};
+  auto c = env.submit(1, sgl_rw(env, false, 1, 0, 23, s));
+  auto segment_reads = [&env] { return env.host.reads_outstanding(is_sgl_segment); };
+  co_await until([&segment_reads] { return segment_reads() > 0; });
+  co_await until([&segment_reads] { return segment_reads() == 0; });
+  co_await until([&segment_reads] { return segment_reads() > 0; });
+  co_await cycles(urand(500, 1500));
+  TB_CHECK(!c->done, "test bug: the read completed before the reset");
+  any_status_all(env);
+
+  co_await stop_now(env, WALK_CC);
+  if (!co_await reset_quiet(env, "controller reset")) co_return;
+  co_await reset_done(env, false);
+  env.host.allow_reads();
+  if (!co_await bringup(env, 1, 64)) co_return;
+  co_await sgl_afterwards(env, 1ull << 16, 8);
+  co_await env.drain();
+}
+
 }  // namespace tb

@@ -221,14 +221,16 @@ class Soak {
 
     // A descriptor the back end has not answered is in flight whatever its
     // CQ holds, so a full CQ excuses nothing then
-    bool backend_busy = !env.be.idle();
+    const Cmd* on_full = nullptr;
     for (unsigned q = 0; q < NUM_QUEUES; q++) {
       const HostSq& s = env.sq[q];
-      if (s.out.empty() || (cq_full(s.cqid) && !backend_busy)) continue;
-      for (auto& [cid, c] : s.out)
-        if (!(q == 0 && c->opcode() == 0x0c)) return c.get();
+      for (auto& [cid, c] : s.out) {
+        if (q == 0 && c->opcode() == 0x0c) continue;
+        if (!cq_full(s.cqid)) return c.get();
+        if (!on_full) on_full = c.get();
+      }
     }
-    return nullptr;
+    return env.be.idle() ? nullptr : on_full;
   }
 
   bool alive(unsigned g) const { return running && g == gen; }

@@ -99,8 +99,8 @@ TB_TEST(soak_power) {
 
 // A host that polls a CQ without IEN only now and then leaves it full, with
 // completions parked behind its one entry, and the instance may sleep. A read
-// that the back end still holds keeps it awake, even on a CQ the host has
-// stopped reaping, as long as that CQ has room.
+// that the back end still holds keeps it awake, on a CQ the host has stopped
+// reaping and on the full CQ alike.
 TB_TEST(idle_polled_cq) {
   Soak s(env, {});
   if (!co_await bringup(env, 0)) co_return;
@@ -110,6 +110,8 @@ TB_TEST(idle_polled_cq) {
   if (!co_await env.create_sq(1, 16, 1)) co_return;
   if (!co_await env.create_cq(2, 16, 2)) co_return;
   if (!co_await env.create_sq(2, 16, 2)) co_return;
+  if (!co_await env.create_cq(3, 2, 1, false)) co_return;
+  if (!co_await env.create_sq(3, 16, 3)) co_return;
 
   // Six reads on CQ 1, which the host does not poll for now
   env.reap_on_msix = true;
@@ -140,12 +142,26 @@ TB_TEST(idle_polled_cq) {
            held->cid);
   TB_CHECK(!co_await quiesce(env), "quiescence accepted with a read held by the back end");
 
-  // Everything completes once the host polls again
+  // A read on a full CQ that the back end holds is in flight, not parked.
+  // CQ 3 is filled by one read while nothing of it is refused yet.
   env.be.hold_rsp = false;
   co_await env.wait_done(held);
+  co_await env.wait_done(env.submit(3, env.make_rw(false, 1, 512, 3)));
+  env.be.hold_rsp = true;
+  auto late = env.submit(3, env.make_rw(false, 1, 520, 3));
+  t0 = env.now;
+  co_await until([&env, t0] { return (env.be.outstanding() && env.bar.idle()) || env.now - t0 > 20000; });
+  TB_CHECK(env.be.outstanding(), "read on SQ 3 never reached the back end");
+  co_await cycles(2000);
+  TB_CHECK(s.busy_command(), "idle rule counts nothing while the back end holds SQ 3 CID %u on full CQ 3", late->cid);
+  TB_CHECK(!co_await quiesce(env), "quiescence accepted with a read of full CQ 3 held by the back end");
+
+  // Everything completes once the host polls again
+  env.be.hold_rsp = false;
   env.cq[2].reap = true;
   env.reap_poll = 2000;
   for (auto& c : parked) co_await env.wait_done(c);
+  co_await env.wait_done(late);
   env.reap_on_msix = false;
   co_await env.drain();
 }

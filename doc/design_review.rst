@@ -627,9 +627,9 @@ each case below.
 Faults found after release 1.0
 ------------------------------
 
-Two faults were found in units that release 1.0 laid out. The second was
-fixed with the tests named here, which fail on the RTL before the fix
-unless the row says otherwise. The first is open.
+Two faults were found in units that release 1.0 laid out. Both were fixed
+with the tests named here, which fail on the RTL before the fix unless the
+row says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -650,14 +650,21 @@ unless the row says otherwise. The first is open.
        shares come out near 0.40, 0.33 and 0.27. The admin class loses its
        turn in the same way.
      - arbitration rule
-     - None yet. Holding the class while its SQs wait for their reply (a
-       waiting vector from tn_qtab, counted as present by tn_arb) made the
-       tests below pass, but left commands uncompleted in
-       ``mix_random_x3`` seed 1018 and ``mix_random`` seed 2105, and an SQ
-       blocked on a full CQ while the instance went idle in
-       ``peers_regbus`` seed 2, so it was taken out.
+     - tn_qtab gives a second vector of the SQs that hold entries and wait
+       for their reserve reply, gated like the pending vector, and tn_arb
+       counts an SQ that is pending or waiting as present when it chooses
+       the next class. A class whose SQs all wait keeps its turn and
+       nothing is granted meanwhile. Weighted round robin is no longer
+       work conserving, and the hold ends within the reply wait plus two
+       cycles.
      - ``wrr_urgent_first``, ``wrr_admin_first``, ``wrr_class_shares``,
-       ``wrr_random_classes``, all listed as known issues
+       ``wrr_random_classes``, ``hold_cq_full_urgent``,
+       ``hold_cq_full_admin``, ``hold_tags_full``, ``hold_many_sqs``,
+       ``hold_reset_sweep``, ``hold_delete_create`` (``hold_tiny_queues``
+       passes before the fix too), unit ``arb/urgent_waits``,
+       ``arb/admin_waits``, ``arb/weighted_waits``, formal ``arb_turn``
+       (ArbStrictFirst) and ``arb_hold``, assertions ``ArbAdminHeld`` and
+       ``ArbUrgentHeld``
    * - PR-2
      - The instance is idle and stopped (Q_STOPPED) with its clock running,
        and the host sends one stray R beat or B response. The stray was

@@ -257,10 +257,7 @@ the parts listed above (tn_qtab and tn_cmd at the reduced sizes), `make
 synth` times the full design with no failing endpoint, `gl_reset_check` and
 `gl_test` pass on its netlist, `.ci/run` passes, and the known issues hold
 no data corruption, hang, lost or duplicated completion or protocol
-violation at a port. The results above are those of release 1.0. Since
-then tn_arb and tn_qtab have gained the waiting vector of weighted round
-robin, and neither those two units nor the full design have been laid out
-or synthesized again.
+violation at a port. The results above are those of release 1.0.
 
 ## SGL data pointers
 
@@ -294,16 +291,21 @@ given under After release 1.0.
 
 ## After release 1.0
 
-A fault of tn_pwr was fixed after release 1.0 (Design review, Faults found
-after release 1.0). tn_pwr no longer counts unit requests in Q_STOPPED, so
-a stray response taken there leaves qactive_o low and the idle time
-running. The figures below come from that RTL, which also has SGL.
+Two faults of units that release 1.0 laid out were fixed after it (Design
+review, Faults found after release 1.0). tn_pwr no longer counts unit
+requests in Q_STOPPED, so a stray response taken there leaves qactive_o low
+and the idle time running. Under weighted round robin, tn_qtab now gives
+tn_arb a vector of the SQs that wait for their reserve reply, and tn_arb
+keeps the turn of their class. The admin SQ and the urgent class are served
+first, and the shares follow the weights (0.502, 0.249 and 0.249 where the
+weights give 0.50, 0.25 and 0.25, `test`, wrr_class_shares). The figures
+below come from that RTL, which also has SGL.
 
 | figure | measured | target | make target (test) |
 | --- | --- | --- | --- |
-| cells, area (macros included) | 351,267, 107,781 um2 | | `synth` |
+| cells, area (macros included) | 352,593, 107,956 um2 | | `synth` |
 | flops (with reset), register files | 50,301 (15,972), 248 | | `synth` |
-| worst setup slack, slow corner, before placement | +176.1 ps register to register, +203.0 ps input to output, no failing endpoint | 0 | `synth` |
+| worst setup slack, slow corner, before placement | +176.1 ps register to register, +277.1 ps input to output, no failing endpoint | 0 | `synth` |
 | hold slack, slow corner, ideal clock | +41.2 ps | | `synth` |
 | control outputs unknown after reset from X | 0 of 200 cycles, and 0 of 15,981 flops with reset and clock-gate enables unknown | 0 | `synth` (gl_reset_check) |
 | gate-level Write and Read with PRPs and with SGLs | pass, 1,456 cycles, from flops without reset at 0 and at 1 | pass | `gl_test` |
@@ -323,6 +325,8 @@ part passes yet.
 | unit or part | cells | area (um2) | routed nets | DRC | setup WC, BC | hold WC, BC | make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | tn_pwr | 686 | 75 | 622 | 0 | +142.5, +330.7 ps | +58.2, +20.7 ps | `pnr` (pnr-pwr) |
+| tn_arb | 6,054 | 599 | 6,254 | 0 | +45.0, +544.6 ps | +72.5, +27.5 ps | `pnr` (pnr-arb) |
+| tn_qtab (reduced sizes) | 17,467 | 2,448 | 16,740 | 0 | +154.0, +494.3 ps | +71.4, +27.0 ps | `pnr` (pnr-qtab) |
 | tn_cmd part cmd_core (reduced sizes) | 28,503 | 5,085 | 29,005 | 0 | +38.2, +437.1 ps | +76.2, +4.4 ps | `pnr` (pnr-cmd_core) |
 | tn_dma part dma_h2c | 32,267 | 5,310 | 31,219 | 0 | +337.4, +574.3 ps | +75.9, +10.9 ps | `pnr` (pnr-dma_h2c) |
 | tn_dma part dma_c2h | 21,420 | 3,921 | 20,916 | 0 | +319.7, +573.4 ps | +90.2, +15.3 ps | `pnr` (pnr-dma_c2h) |
@@ -366,6 +370,7 @@ emitter with the walker), which is not done. So no release is named after
 | Host-to-buffer moves at a PRP1 offset that is not a multiple of 32 bytes run at 0.94 host beats a cycle, against 1.000 aligned (`test`, unit dma/h2c_rate_offset at offsets 4, 12, 20 and 28). | A read that ends inside a chunk shares its last buffer beat with the next read, and each writes its own part, so a 4 KiB chunk at offset 4 takes 136 buffer W beats for 129 host beats. That is still about 14.5 GB/s at 480 MHz. |
 | Under weighted round robin the shares follow the weights over many rounds, not within each round. | Entries that tn_sqf could not reserve go back to their class as a refund, and a refund that arrives after the credits were reloaded counts in the next round. A refund to a class with no SQ pending or waiting for its reserve reply is lost at the reload. |
 | Under weighted round robin a class whose SQs all wait for their reserve reply holds the arbiter, so a class with one SQ gets at most one grant every six cycles and nothing else is granted in between. | The class keeps its turn until the reply so that the admin SQ and the urgent class go first and the weights set the shares (unit tests `arb/urgent_waits`, `arb/admin_waits`, `arb/weighted_waits` and `arb/weighted_waits_fast`). A grant that took an SQ's last entries also holds the class until its reply. Round robin does not wait. |
+| Under weighted round robin an urgent SQ alone with a queue of reads is fetched at its own pace, which can be slower than the instance would go if the other classes were served in between: 52.6 to 53.3 cycles per 512-byte read with one urgent, one high, one medium and one low SQ of 32 entries, burst 1, where the RTL before the hold gave 44.0 to 44.3 by serving the lower classes out of turn (a test run outside the suite). | Strict priority leaves the lower classes nothing while the urgent SQ holds entries. The urgent SQ then uses every fetch table entry, and tn_sqf frees an entry only once every older fetch of the same SQ has its data, so with host latency spread over 200 to 1,000 cycles an entry is held for about 850 cycles. At a fixed latency of 600 cycles the same case gives 38.3. The specification's figure (40 cycles over 64 queues) is met under weighted round robin too (`test`, perf_wrr_rand_512: 38.4). |
 | The `hold_` tests of the weighted round robin hold cannot see at the ports whether a reset, a quiescence request or a Delete I/O SQ met an SQ that waited for its reserve reply. | Grants are not seen at the ports, and a wait lasts a few cycles. `hold_reset_sweep` places the event 0 to 24 cycles after the doorbell of an urgent SQ whose grant takes its last entries, with the other classes streaming, and `hold_delete_create` deletes an SQ that is read one entry per grant on a fast host, so many of those events should meet a wait, but no run shows that one did. A quiescence request in that window is always denied, because commands are in flight, so the stop and wake in `hold_reset_sweep` come only once the instance is idle. `hold_cq_full_urgent` and `hold_cq_full_admin` excuse one lower-class read after the CQ is freed, a grant that can be chosen while the fetch table is full, so a design that passed the higher SQ exactly once there would not be caught. |
 | The reset-matrix queue-delete tests (`reset_matrix_qdelete_*`) never issue a CQE of the deleted SQ after the OUTSTANDING read that returned 0, so their order check judges nothing. | `collide_delete_outstanding` does on every seed (6 to 8 CQEs judged per run), and its last CQE came at the fourth AW handshake after the read, the bound itself. |
 | The unit testbenches of tn_arb, tn_dma, tn_irq and tn_sqf, and the new unit tests of tn_hif, were written together with this release's fixes of those units, after reading their RTL. | The top-level tests at the limits, of faults in combination, of the port rules and of MSI-X against resets were written from the interface specification alone, without reading the RTL. review_desc_waits_rsp and be_desc_over_tags came from a read of the RTL. |
@@ -376,3 +381,6 @@ emitter with the walker), which is not done. So no release is named after
 | In retention, tn_top allows tn_irq to stay busy once an MSI-X pin has moved, because tn_irq counts the move as work until the wake, so a tn_irq busy left high by a fault after such a move is not caught. | The other units must be idle and not busy in every retention cycle (UnitsIdleInRetention, UnitsNotBusyInRetention). |
 | A clean `.ci/run` takes 152.6 CPU minutes, above the aim of 100 (`bash .ci/run`, beside one synthesis, After release 1.0). The release 1.0 run took 104.0. | Two attempts cut repeated builds (one compiler cache for the run, mutant copies verilated as `rtl/` so that unchanged model files keep their objects) and brought it down from 151 to 104, before the SGL tests and the restored sweep seeds added to it again. Most of what is left is the top-level runs in the coverage build, where the Abort checker walks all 1,024 tags several times a cycle. Computing its sums only when a hit or an arming needs them is the next step, after which its formal tasks must be run again. On a 2-core machine its CPU alone needs at least 77 minutes of wall time, inside the CI limit of two hours. |
 | An SQ made through the queue table while its CQ does not exist is fetched when rung, and those commands never complete, even once the CQ is made. The SQ is not fetched again until a controller reset. Commands in flight when firmware deletes their CQ are stranded the same way, and an SQ made with a CQID above 128 and then rung stops on the tn_cq assertion ParkCqInRange. | The interface specification lets a CFG write make an SQ whatever its CQID, and says neither whether such an SQ is fetched nor what becomes of completions whose CQ was deleted. `qtab_cfg_create` fails on the first case at every suite seed. The other two were seen in runs outside the suite (seed 1), because the specification gives them no outcome to check. |
+| `peers_buf_writes_wait` can run past the cycle limit without a fault: seed 3018, outside the suite, needs 2,273,600 cycles and passes when given more. | The peer tests cut the share of large commands for the host and buffer write freedoms only, not for buffer writes that wait for reads. |
+| The soak completion bound could report a command as hung on a CQ that the host polls seldom: it skips a paused CQ and counts from the resumption, but on a two-entry CQ without IEN that is polled every 5,000 cycles one command completes per poll, and a command's allowance grows by only about 256 cycles for each one-block command ahead of it. | Found by reasoning, not seen in a run. More than about 31 one-block commands queued on such a CQ would be needed. Not counting the cycles in which the command's CQ is full would make the bound exact. |
+| tn_cmd's clock probably runs while commands only wait in the dispatch queue for a PRP or SGL record, as in a long SGL chain walk (tn_cmd clock enabled in 96% to 98% of the cycles of `mix_random` seed 2105). | Power only. The busy term of the dispatch queue was read in the RTL but not confirmed on a waveform. |

@@ -627,9 +627,10 @@ each case below.
 Faults found after release 1.0
 ------------------------------
 
-Two faults were found in units that release 1.0 laid out. Both were fixed
-with the tests named here, which fail on the RTL before the fix unless the
-row says otherwise.
+Three faults were found in units that release 1.0 laid out. The first two
+were fixed with the tests named here, which fail on the RTL before the fix
+unless the row says otherwise. The third, on the SGL path of tn_cmd, is
+open.
 
 .. list-table::
    :header-rows: 1
@@ -683,3 +684,19 @@ row says otherwise.
        assertions
        ``PwrNoActivityWhenStopped``, ``ActiveOnlyOnWakeInRetention`` and
        ``IdleKeptInRetention``
+   * - PR-3
+     - A controller reset or FLR stops dispatch while the last chunk of an
+       SGL read is part way in, for example a 1,024-byte read of 8-byte
+       blocks with 120 records in. tn_cmd_disp closes the chunk, which
+       counts as dispatched, so the DONE of its drop brings the command to
+       its chunk total and tn_cmd asks tn_cq for the completion. The
+       trimming STOP that follows the drain's last record carries the same
+       total and asks a second time. A bad record that cuts the last chunk
+       looks open to the same race without a reset, which was found by
+       reasoning and not seen in a run.
+     - duplicate completion
+     - None yet. Sending a STOP that lifts the total one above the chunks
+       sent before the chunk is closed, as Abort does, made the three runs
+       below pass in a copy that was not kept.
+     - ``sgl_reset_last_chunk``, ``mix_random`` seeds 3009 and 3021, all
+       listed as known issues

@@ -291,8 +291,9 @@ given under After release 1.0.
 
 ## After release 1.0
 
-Two faults of units that release 1.0 laid out were fixed after it (Design
-review, Faults found after release 1.0). tn_pwr no longer counts unit
+Two faults of units that release 1.0 laid out were fixed after it, and a
+third, a duplicate completion request on the SGL path of tn_cmd, is open
+(Design review, Faults found after release 1.0). tn_pwr no longer counts unit
 requests in Q_STOPPED, so a stray response taken there leaves qactive_o low
 and the idle time running. Under weighted round robin, tn_qtab now gives
 tn_arb a vector of the SQs that wait for their reserve reply, and tn_arb
@@ -381,6 +382,7 @@ emitter with the walker), which is not done. So no release is named after
 | In retention, tn_top allows tn_irq to stay busy once an MSI-X pin has moved, because tn_irq counts the move as work until the wake, so a tn_irq busy left high by a fault after such a move is not caught. | The other units must be idle and not busy in every retention cycle (UnitsIdleInRetention, UnitsNotBusyInRetention). |
 | A clean `.ci/run` takes 152.6 CPU minutes, above the aim of 100 (`bash .ci/run`, beside one synthesis, After release 1.0). The release 1.0 run took 104.0. | Two attempts cut repeated builds (one compiler cache for the run, mutant copies verilated as `rtl/` so that unchanged model files keep their objects) and brought it down from 151 to 104, before the SGL tests and the restored sweep seeds added to it again. Most of what is left is the top-level runs in the coverage build, where the Abort checker walks all 1,024 tags several times a cycle. Computing its sums only when a hit or an arming needs them is the next step, after which its formal tasks must be run again. On a 2-core machine its CPU alone needs at least 77 minutes of wall time, inside the CI limit of two hours. |
 | An SQ made through the queue table while its CQ does not exist is fetched when rung, and those commands never complete, even once the CQ is made. The SQ is not fetched again until a controller reset. Commands in flight when firmware deletes their CQ are stranded the same way, and an SQ made with a CQID above 128 and then rung stops on the tn_cq assertion ParkCqInRange. | The interface specification lets a CFG write make an SQ whatever its CQID, and says neither whether such an SQ is fetched nor what becomes of completions whose CQ was deleted. `qtab_cfg_create` fails on the first case at every suite seed. The other two were seen in runs outside the suite (seed 1), because the specification gives them no outcome to check. |
+| A controller reset or FLR that stops dispatch while the last chunk of an SGL read is part way in makes tn_cmd ask tn_cq twice for that command's completion (Design review, PR-3). `sgl_reset_last_chunk` and `mix_random` seeds 3009 and 3021 fail on the tag-life assertion CplTagOut and are listed. | The closed chunk counts as dispatched, so its drop finishes the command, and the trimming STOP after the drain finishes it again. The second request comes during the reset, and whether it could reach the host as a second CQE was not traced. A bad record that cuts the last chunk of an SGL command looks open to the same race without a reset (found by reasoning). PRP commands never close a chunk. The fix is not made. |
 | `peers_buf_writes_wait` can run past the cycle limit without a fault: seed 3018, outside the suite, needs 2,273,600 cycles and passes when given more. | The peer tests cut the share of large commands for the host and buffer write freedoms only, not for buffer writes that wait for reads. |
 | The soak completion bound could report a command as hung on a CQ that the host polls seldom: it skips a paused CQ and counts from the resumption, but on a two-entry CQ without IEN that is polled every 5,000 cycles one command completes per poll, and a command's allowance grows by only about 256 cycles for each one-block command ahead of it. | Found by reasoning, not seen in a run. More than about 31 one-block commands queued on such a CQ would be needed. Not counting the cycles in which the command's CQ is full would make the bound exact. |
 | tn_cmd's clock probably runs while commands only wait in the dispatch queue for a PRP or SGL record, as in a long SGL chain walk (tn_cmd clock enabled in 96% to 98% of the cycles of `mix_random` seed 2105). | Power only. The busy term of the dispatch queue was read in the RTL but not confirmed on a waveform. |

@@ -383,7 +383,7 @@ emitter with the walker), which is not done. So no release is named after
 | A clean `.ci/run` takes 152.6 CPU minutes, above the aim of 100 (`bash .ci/run`, beside one synthesis, After release 1.0). The release 1.0 run took 104.0. | Two attempts cut repeated builds (one compiler cache for the run, mutant copies verilated as `rtl/` so that unchanged model files keep their objects) and brought it down from 151 to 104, before the SGL tests and the restored sweep seeds added to it again. Most of what is left is the top-level runs in the coverage build, where the Abort checker walks all 1,024 tags several times a cycle. Computing its sums only when a hit or an arming needs them is the next step, after which its formal tasks must be run again. On a 2-core machine its CPU alone needs at least 77 minutes of wall time, inside the CI limit of two hours. |
 | An SQ made through the queue table while its CQ does not exist is fetched when rung, and those commands never complete, even once the CQ is made. The SQ is not fetched again until a controller reset. Commands in flight when firmware deletes their CQ are stranded the same way, and an SQ made with a CQID above 128 and then rung stops on the tn_cq assertion ParkCqInRange. | The interface specification lets a CFG write make an SQ whatever its CQID, and says neither whether such an SQ is fetched nor what becomes of completions whose CQ was deleted. `qtab_cfg_create` fails on the first case at every suite seed. The other two were seen in runs outside the suite (seed 1), because the specification gives them no outcome to check. |
 | A controller reset or FLR that stops dispatch while the last chunk of an SGL read is part way in makes tn_cmd ask tn_cq twice for that command's completion (Design review, PR-3). `sgl_reset_last_chunk` and `mix_random` seeds 3009 and 3021 fail on the tag-life assertion CplTagOut and are listed. | The closed chunk counts as dispatched, so its drop finishes the command, and the trimming STOP after the drain finishes it again. The second request comes during the reset, and whether it could reach the host as a second CQE was not traced. A bad record that cuts the last chunk of an SGL command looks open to the same race without a reset (found by reasoning). PRP commands never close a chunk. The fix is not made. |
-| After tn_cmd closes a chunk at a reset, its sequencer takes the next job from the dispatch queue and sends that job's SET while dispatch is stopped, and a Flush or Write Zeroes that an Abort matches is even taken off the queue, although the tn_cmd design page says that no job is taken while dispatch is stopped (seen in `mix_random` seeds 3009 and 3021). | No run showed a wrong result from it, and the clear at the end of the reset empties the progress table. The page and the RTL have not been brought together. |
+| After tn_cmd closes a chunk at a reset, its sequencer takes the next job from the dispatch queue and sends that job's SET while dispatch is stopped, and a Flush or Write Zeroes that an Abort matches is even taken off the queue, although the tn_cmd design page says that no job is taken while dispatch is stopped (seen in `mix_random` seeds 3009 and 3021). | No run showed a wrong result from it. The page and the RTL have not been brought together. |
 | `peers_buf_writes_wait` can run past the cycle limit without a fault: seed 3018, outside the suite, needs 2,273,600 cycles and passes when given more. | The peer tests cut the share of large commands for the host and buffer write freedoms only, not for buffer writes that wait for reads. |
 | The soak completion bound could report a command as hung on a CQ that the host polls seldom: it skips a paused CQ and counts from the resumption, but on a two-entry CQ without IEN that is polled every 5,000 cycles one command completes per poll, and a command's allowance grows by only about 256 cycles for each one-block command ahead of it. | Found by reasoning, not seen in a run. More than about 31 one-block commands queued on such a CQ would be needed. Not counting the cycles in which the command's CQ is full would make the bound exact. |
 | tn_cmd's clock probably runs while commands only wait in the dispatch queue for a PRP or SGL record, as in a long SGL chain walk (tn_cmd clock enabled in 96% to 98% of the cycles of `mix_random` seed 2105). | Power only. The busy term of the dispatch queue was read in the RTL but not confirmed on a waveform. |

@@ -310,10 +310,12 @@ below come from that RTL, which also has SGL.
 | hold slack, slow corner, ideal clock | +41.2 ps | | `synth` |
 | control outputs unknown after reset from X | 0 of 200 cycles, and 0 of 15,981 flops with reset and clock-gate enables unknown | 0 | `synth` (gl_reset_check) |
 | gate-level Write and Read with PRPs and with SGLs | pass, 1,456 cycles, from flops without reset at 0 and at 1 | pass | `gl_test` |
-| unit and top-level runs | 188 and 566 passed, 19 listed as known issues | | `test` |
+| unit and top-level runs | 192 and 602 passed, 13 listed as known issues | | `test` |
+| 512-byte random reads, 64 queues, under round robin and under weighted round robin (SQ q in class (q - 1) % 4) | 38.2 and 38.4 cycles per command | 40 | `test` (perf_rand_512, perf_wrr_rand_512) |
+| weighted round robin shares, one SQ per class, weights giving 0.50, 0.25 and 0.25 | 0.502, 0.249 and 0.249, host paced and with 1,007 commands in flight | | `test` (wrr_class_shares) |
 | RTL line and branch coverage, cover points | 98.9%, 98.4%, 59 of 59 | 90% of lines and branches, all | `coverage` |
-| SymbiYosys tasks, mutants | 28 of 28 pass, 36 of 36 (31 killed, 5 proved), none waived | | `formal`, `mutants` |
-| clean `.ci/run` (fresh clone, `JOBS` 8, empty HOME, `CI=true`), beside one synthesis | 28 min 6 s wall, 152.6 CPU minutes (8,926 s user, 231 s system) | aim of 100 CPU minutes, missed | `bash .ci/run` |
+| SymbiYosys tasks, mutants | 30 of 30 pass, with `arb_hold` (the class hold of tn_arb ends within the reply wait plus 2 cycles, proved for every depth with replies within 8 cycles) and its cover new, 36 of 36 (31 killed, 5 proved), none waived | | `formal`, `mutants` |
+| clean `.ci/run` (fresh clone, `JOBS` 8, empty HOME, `CI=true`) | 28 min 22 s wall, 153.9 CPU minutes (9,015 s user, 217 s system) | aim of 100 CPU minutes, missed | `bash .ci/run` |
 
 The units and parts whose RTL changed since release 1.0 were laid out
 again, with setup and hold slack from the routed parasitics at each corner.
@@ -380,7 +382,7 @@ emitter with the walker), which is not done. So no release is named after
 | The specification bounds the host write queue at four writes but does not give its admission rule, and with AWREADY held the queue was seen to take fewer (a third CQE is refused behind two CQEs, a CQE behind two data bursts). | No test can build a full queue from the ports, so `msix_mask_withdraw` builds the wait for the host write queue from two queued releases, which the specification's limit of two waiting messages covers. |
 | `errmix_stray_ar_held` cannot tell from the ports whether a stray R beat met a read that the block had granted and not yet shown on AR. | Grants are not seen at the ports. Its figure `ahead_of_ar` counts the strays whose ID came out on AR before AR next went idle, an upper bound on those meetings (6, 6 and 5 of 32 strays on suite seeds 1, 2 and 3 in `test`). `stray_before_ar` and the unit test `hif/ar_stray` make the meeting on purpose with the read whose AR is presented. |
 | In retention, tn_top allows tn_irq to stay busy once an MSI-X pin has moved, because tn_irq counts the move as work until the wake, so a tn_irq busy left high by a fault after such a move is not caught. | The other units must be idle and not busy in every retention cycle (UnitsIdleInRetention, UnitsNotBusyInRetention). |
-| A clean `.ci/run` takes 152.6 CPU minutes, above the aim of 100 (`bash .ci/run`, beside one synthesis, After release 1.0). The release 1.0 run took 104.0. | Two attempts cut repeated builds (one compiler cache for the run, mutant copies verilated as `rtl/` so that unchanged model files keep their objects) and brought it down from 151 to 104, before the SGL tests and the restored sweep seeds added to it again. Most of what is left is the top-level runs in the coverage build, where the Abort checker walks all 1,024 tags several times a cycle. Computing its sums only when a hit or an arming needs them is the next step, after which its formal tasks must be run again. On a 2-core machine its CPU alone needs at least 77 minutes of wall time, inside the CI limit of two hours. |
+| A clean `.ci/run` takes 153.9 CPU minutes, above the aim of 100 (`bash .ci/run`, After release 1.0). The release 1.0 run took 104.0. | Two attempts cut repeated builds (one compiler cache for the run, mutant copies verilated as `rtl/` so that unchanged model files keep their objects) and brought it down from 151 to 104, before the SGL tests and the restored sweep seeds added to it again. Most of what is left is the top-level runs in the coverage build, where the Abort checker walks all 1,024 tags several times a cycle. Computing its sums only when a hit or an arming needs them is the next step, after which its formal tasks must be run again. On a 2-core machine its CPU alone needs at least 77 minutes of wall time, inside the CI limit of two hours. |
 | An SQ made through the queue table while its CQ does not exist is fetched when rung, and those commands never complete, even once the CQ is made. The SQ is not fetched again until a controller reset. Commands in flight when firmware deletes their CQ are stranded the same way, and an SQ made with a CQID above 128 and then rung stops on the tn_cq assertion ParkCqInRange. | The interface specification lets a CFG write make an SQ whatever its CQID, and says neither whether such an SQ is fetched nor what becomes of completions whose CQ was deleted. `qtab_cfg_create` fails on the first case at every suite seed. The other two were seen in runs outside the suite (seed 1), because the specification gives them no outcome to check. |
 | A controller reset or FLR that stops dispatch while the last chunk of an SGL read is part way in makes tn_cmd ask tn_cq twice for that command's completion (Design review, PR-3). `sgl_reset_last_chunk` and `mix_random` seeds 3009 and 3021 fail on the tag-life assertion CplTagOut and are listed. | The closed chunk counts as dispatched, so its drop finishes the command, and the trimming STOP after the drain finishes it again. The second request comes during the reset, and whether it could reach the host as a second CQE was not traced. A bad record that cuts the last chunk of an SGL command looks open to the same race without a reset (found by reasoning). PRP commands never close a chunk. The fix is not made. |
 | After tn_cmd closes a chunk at a reset, its sequencer takes the next job from the dispatch queue and sends that job's SET while dispatch is stopped, and a Flush or Write Zeroes that an Abort matches is even taken off the queue, although the tn_cmd design page says that no job is taken while dispatch is stopped (seen in `mix_random` seeds 3009 and 3021). | No run showed a wrong result from it. The page and the RTL have not been brought together. |

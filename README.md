@@ -386,7 +386,7 @@ emitter with the walker), which is not done. So no release is named after
 | An SQ made through the queue table while its CQ does not exist is fetched when rung, and those commands never complete, even once the CQ is made. The SQ is not fetched again until a controller reset. Commands in flight when firmware deletes their CQ are stranded the same way, and an SQ made with a CQID above 128 and then rung stops on the tn_cq assertion ParkCqInRange. | The interface specification lets a CFG write make an SQ whatever its CQID, and says neither whether such an SQ is fetched nor what becomes of completions whose CQ was deleted. `qtab_cfg_create` fails on the first case at every suite seed. The other two were seen in runs outside the suite (seed 1), because the specification gives them no outcome to check. |
 | A controller reset or FLR that stops dispatch while the last chunk of an SGL read is part way in makes tn_cmd ask tn_cq twice for that command's completion (Design review, PR-3). `sgl_reset_last_chunk` and `mix_random` seeds 3009 and 3021 fail on the tag-life assertion CplTagOut and are listed. | The closed chunk counts as dispatched, so its drop finishes the command, and the trimming STOP after the drain finishes it again. The second request comes during the reset, and whether it could reach the host as a second CQE was not traced. A bad record that cuts the last chunk of an SGL command looks open to the same race without a reset (found by reasoning). PRP commands never close a chunk. The fix is not made. |
 | After tn_cmd closes a chunk at a reset, its sequencer takes the next job from the dispatch queue and sends that job's SET while dispatch is stopped, and a Flush or Write Zeroes that an Abort matches is even taken off the queue, although the tn_cmd design page says that no job is taken while dispatch is stopped (seen in `mix_random` seeds 3009 and 3021). | No run showed a wrong result from it. The page and the RTL have not been brought together. |
-| `wrr_random_classes` can draw settings under which its classes stay backlogged over too few entries to judge the shares, and then stops on its own check ("the classes stayed backlogged over only 220 entries", seed 3004, outside the suite). | A limit of the test's draw of weights and burst (weights 10, 4 and 8, AB 3 there), not of the design. The order and the shares it did judge at that seed were right. |
+| `wrr_random_classes` can draw settings under which its classes stay backlogged over too few entries to judge the shares, and then stops on its own check ("the classes stayed backlogged over only 220 entries", seed 3004, outside the suite). | A limit of the test's draw of weights and burst (weights 10, 4 and 8, AB 3 there), not of the design. Its priority check passed at that seed. |
 | `peers_buf_writes_wait` can run past the cycle limit without a fault: seed 3018, outside the suite, needs 2,273,600 cycles and passes when given more. | The peer tests cut the share of large commands for the host and buffer write freedoms only, not for buffer writes that wait for reads. |
 | The soak completion bound could report a command as hung on a CQ that the host polls seldom: it skips a paused CQ and counts from the resumption, but on a two-entry CQ without IEN that is polled every 5,000 cycles one command completes per poll, and a command's allowance grows by only about 256 cycles for each one-block command ahead of it. | Found by reasoning, not seen in a run. More than about 31 one-block commands queued on such a CQ would be needed. Not counting the cycles in which the command's CQ is full would make the bound exact. |
 | tn_cmd's clock probably runs while commands only wait in the dispatch queue for a PRP or SGL record, as in a long SGL chain walk (tn_cmd clock enabled in 96% to 98% of the cycles of `mix_random` seed 2105). | Power only. The busy term of the dispatch queue was read in the RTL but not confirmed on a waveform. |

@@ -29,7 +29,8 @@ Memories
 
 Every RAM sits behind ``tn_ram_1r1w`` or ``tn_ram_1rw``. Both have one cycle
 of read latency, no write mask and old-data read-during-write, which is what
-the ASAP7 fake macros offer. Units that need a partial write keep the fields
+the ASAP7 fake macros offer. ``tn_ram_1rw`` keeps the last word read on
+``rdata_o`` through a write. Units that need a partial write keep the fields
 in separate RAMs or read, merge and write back, with their own bypass for
 back-to-back operations.
 

@@ -105,8 +105,9 @@ Code   State         Meaning
 
 An Abort slot is armed with the SQID and CID in ABORT_ID. Arming records the
 current fetch sequence number and the number of I/O commands that have been
-fetched (their SQE has returned from the host) but have not yet sent their
-completion request. Only those commands can match. A matching command
+fetched (their SQE has been handed to decode, at least 7 cycles after the
+last beat of its read) but have not yet sent their completion request. Only
+those commands can match. A matching command
 completes with Command Abort Requested when it is decoded, or when it is
 checked before its next chunk is dispatched. In the second case no further
 chunk is dispatched. If some were, a cancel-one with the command's tag goes

@@ -454,13 +454,18 @@ module tn_qtab
   // Pending vector and activity
   // ------------------------------------------------------------------
   logic [NUM_Q-1:0] tag_avail;
+  logic [NUM_Q-1:0] wait_tags;
 
   assign tag_avail = {{(NUM_Q - 1) {io_tag_avail_i}}, admin_tag_avail_i};
   assign sq_pending_o = sq_ready & tag_avail & {NUM_Q{fetch_en_i}};
 
   // SQs with a grant out take the same gates, so that fetch stop or an empty
-  // pool also ends the arbiter's wait for their reply
-  assign sq_waiting_o = sq_waiting & tag_avail & {NUM_Q{fetch_en_i}};
+  // pool also ends the arbiter's wait for their reply. The admin pool serves
+  // only the admin SQ, so while its grant waits an empty pool means that the
+  // grant holds the last free tags, and the admin SQ stays waiting until the
+  // reply gives back what it did not use.
+  assign wait_tags = {{(NUM_Q - 1) {io_tag_avail_i}}, 1'b1};
+  assign sq_waiting_o = sq_waiting & wait_tags & {NUM_Q{fetch_en_i}};
 
   assign busy_o = sq_busy || cq_busy || load_pending_q || (adm_load_i != adm_load_q)
       || qop_busy_q || rb_busy_q || rb_orphan_q || drain_valid_q || (|drain_pending_q)

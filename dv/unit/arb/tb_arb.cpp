@@ -63,6 +63,7 @@ struct Bench {
   unsigned host_lat_min = 20, host_lat_max = 60;
   unsigned backend_lat_min = 10, backend_lat_max = 40;
   std::multimap<uint64_t, std::function<void()>> events;
+  std::function<void(unsigned)> on_new_grant;
 
   // What the last cycle showed, for the checks of a newly presented grant
   std::vector<bool> pending_prev, pending_prev2;
@@ -118,10 +119,12 @@ struct Bench {
     return s.exists && s.entries && !s.granted && avail[pool_of(q)] && fetch_en;
   }
 
-  // Holds entries and waits for its reserve reply, under the same gates
+  // Holds entries and waits for its reserve reply, under the same gates. The admin SQ
+  // alone draws on its pool, so while it waits an empty pool is its own grant's doing
+  // and it keeps waiting.
   bool waiting(unsigned q) const {
     const Sq& s = sq[q];
-    return s.exists && s.entries && s.granted && avail[pool_of(q)] && fetch_en;
+    return s.exists && s.entries && s.granted && (avail[pool_of(q)] || q == 0) && fetch_en;
   }
 
   void configure(const Config& c) {
@@ -184,6 +187,7 @@ struct Bench {
   }
 
   void check_new_grant(unsigned qid, unsigned count) {
+    if (on_new_grant) on_new_grant(qid);
     unsigned cls = class_of(qid);
     EXPECT(*this, "count", count >= 1 && count <= cfg_prev.burst(), "grant of SQ %u with count %u, burst %u", qid,
            count, cfg_prev.burst());
@@ -498,7 +502,8 @@ void test_tag_starved(Bench& b) {
 // Strict priority: one SQ of each class from the admin SQ down, all rung together. A
 // lower class may take no grant while an SQ above it holds entries, also while that
 // SQ waits for its reserve reply. The admin SQ has a pool of its own, so its test
-// keeps the pool from running dry, which would rightly let the I/O SQs go ahead.
+// keeps the pool from running dry between its grants, which would rightly let the
+// I/O SQs go ahead.
 void strict_order(Bench& b, bool admin) {
   Config c;
   c.wrr = true;
@@ -561,6 +566,61 @@ void weighted_one_each(Bench& b, unsigned burst_log2, unsigned high, unsigned me
   b.clear_counts();
   while (b.sq[1].entries && b.sq[2].entries && b.sq[3].entries) b.step();
   b.check_shares(0.05);
+  b.settle();
+}
+
+// One SQ above the weighted classes (the admin SQ, or urgent SQ 1) is rung a few
+// entries at a time with a burst of 8, and commands hold their tags long enough that
+// nearly every one of its grants takes the last free tags of its pool. Lower SQs may
+// be picked only while it has no entries, or has no grant out and no free tag. Three
+// full weighted SQs keep their shares meanwhile.
+void own_tags(Bench& b, bool admin) {
+  Config c;
+  c.wrr = true;
+  c.burst_log2 = 7;
+  c.weight[0] = 1;
+  c.weight[1] = 5;
+  c.weight[2] = 1;
+  b.configure(c);
+  unsigned top = admin ? 0 : 1, first = admin ? 1 : 2;
+  b.sq[0].exists = admin;
+  b.make_queues(first + 2, true, [first](unsigned q) { return q < first ? PRIO_URGENT : three_classes(q - first + 1); });
+  b.sq[top].keep_full = false;
+  b.sq[top].entries = 0;
+  b.avail[1] = 24;
+  b.host_lat_min = 20;
+  b.host_lat_max = 60;
+  b.backend_lat_min = 200;
+  b.backend_lat_max = 400;
+
+  // Fetchable by the rule: entries, fetch on, and a grant out or a free tag
+  unsigned pool = Bench::pool_of(top);
+  auto fetchable = [&b, top, pool] {
+    const Sq& s = b.sq[top];
+    return s.entries && b.fetch_en && (s.granted || b.avail[pool]);
+  };
+
+  // A grant shown in a cycle was picked with the class chosen two cycles before
+  std::deque<bool> held;
+  uint64_t early = 0, own_dry = 0;
+  b.on_new_grant = [&](unsigned qid) {
+    if (qid >= first && held.size() == 3 && held.front()) early++;
+  };
+  for (unsigned i = 0; i < 60000; i++) {
+    if (!b.sq[top].entries && b.run.chance(50)) b.sq[top].entries = unsigned(b.run.range(1, 3));
+    own_dry += b.sq[top].granted && b.sq[top].entries && !b.avail[pool];
+    if (i == 4000) b.clear_counts();
+    held.push_back(fetchable());
+    if (held.size() > 3) held.pop_front();
+    b.step();
+  }
+  b.on_new_grant = nullptr;
+  b.run.note("grants of SQ %u %llu, cycles with its pool emptied by its own grant %llu", top,
+             (unsigned long long)b.taken_of[top], (unsigned long long)own_dry);
+  CHECK(b.run, own_dry > 1000, "the grants of SQ %u emptied its pool for only %llu cycles, so the test proves little",
+        top, (unsigned long long)own_dry);
+  CHECK(b.run, early == 0, "%llu lower grants picked while SQ %u could be fetched", (unsigned long long)early, top);
+  b.check_shares(0.1);
   b.settle();
 }
 
@@ -653,6 +713,10 @@ int main(int argc, char** argv) {
     strict_order(b, false);
   } else if (t == "admin_waits") {
     strict_order(b, true);
+  } else if (t == "admin_own_tags") {
+    own_tags(b, true);
+  } else if (t == "urgent_own_tags") {
+    own_tags(b, false);
   } else if (t == "weighted_waits") {
     test_weighted_waits(b);
   } else if (t == "weighted_waits_fast") {

@@ -520,11 +520,12 @@ struct Bench {
   }
 
   // Pending as the architecture defines it. -1 means either value is allowed. Waiting
-  // is the same with the granted bit set instead of clear.
+  // is the same with the granted bit set instead of clear, except that the admin SQ
+  // keeps waiting with its pool empty, because only its own grant can empty it then.
   int model_pending(unsigned q, bool waiting = false) const {
     const Sq& s = sq[q];
     if (!s.exists || s.tail == s.ihead || !fetch_en || s.granted != waiting) return 0;
-    if (!(q == 0 ? admin_tag_avail : io_tag_avail)) return 0;
+    if (!(q == 0 ? admin_tag_avail || waiting : io_tag_avail)) return 0;
     if (s.cqid < unsigned(NQ) && cq_blocked(s.cqid)) return s.zero_while_blocked ? 0 : -1;
 
     // An SQ whose CQ has no room may stay out of the vector
@@ -1288,16 +1289,16 @@ static void test_reserve_limits(Bench& b) {
   b.settle();
 }
 
-static void test_granted_bit(Bench& b) {
-  // Settle after a change of the gates, which the vectors follow
-  auto regate = [&b](bool fetch, bool admin_tags, bool io_tags) {
-    b.fetch_en = fetch;
-    b.admin_tag_avail = admin_tags;
-    b.io_tag_avail = io_tags;
-    b.global_change = b.run.cycle;
-    b.settle();
-  };
+// Settle after a change of the gates, which the vectors follow
+static void regate(Bench& b, bool fetch, bool admin_tags, bool io_tags) {
+  b.fetch_en = fetch;
+  b.admin_tag_avail = admin_tags;
+  b.io_tag_avail = io_tags;
+  b.global_change = b.run.cycle;
+  b.settle();
+}
 
+static void test_granted_bit(Bench& b) {
   setup_queues(b, 2, 63, 63);
   b.doorbell(false, 1, 5);
   b.settle();
@@ -1310,9 +1311,9 @@ static void test_granted_bit(Bench& b) {
   CHECK(b.run, from_port(b.dut->sq_waiting_o, NQ).bit(1), "SQ 1 not waiting while granted");
 
   // Fetch stop and an empty pool also end the wait
-  regate(false, true, true);
-  regate(true, true, false);
-  regate(true, true, true);
+  regate(b, false, true, true);
+  regate(b, true, true, false);
+  regate(b, true, true, true);
 
   // A zero-count reply still clears the granted bit
   b.reserve(1, 2, 0);
@@ -1320,15 +1321,59 @@ static void test_granted_bit(Bench& b) {
   pend = from_port(b.dut->sq_pending_o, NQ);
   CHECK(b.run, pend.bit(1), "SQ 1 not pending after zero-count reserve reply");
   CHECK(b.run, !from_port(b.dut->sq_waiting_o, NQ).bit(1), "SQ 1 still waiting after its reserve reply");
-  regate(false, true, true);
+  regate(b, false, true, true);
   b.fetch_en = true;
   b.admin_tag_avail = false;
   b.io_tag_avail = false;
   b.global_change = b.run.cycle;
   b.doorbell(false, 0, 3);
   b.settle();
-  regate(true, true, false);
-  regate(true, true, true);
+  regate(b, true, true, false);
+  regate(b, true, true, true);
+}
+
+// The admin SQ and SQ 1 each hold a grant with no reserve sent yet
+static void test_admin_wait_tags(Bench& b) {
+  auto expect = [&b](bool pend0, bool wait0, bool wait1, const char* when) {
+    Bits pend = from_port(b.dut->sq_pending_o, NQ);
+    Bits wait = from_port(b.dut->sq_waiting_o, NQ);
+    CHECK(b.run, pend.bit(0) == pend0, "sq_pending[0] is %d %s", int(pend.bit(0)), when);
+    CHECK(b.run, wait.bit(0) == wait0, "sq_waiting[0] is %d %s", int(wait.bit(0)), when);
+    CHECK(b.run, wait.bit(1) == wait1, "sq_waiting[1] is %d %s", int(wait.bit(1)), when);
+  };
+
+  setup_queues(b, 1, 63, 63);
+  b.doorbell(false, 0, 5);
+  b.doorbell(false, 1, 5);
+  b.settle();
+  b.grant(0, 0, NO_RESERVE);
+  b.grant(1, 1, NO_RESERVE);
+  b.settle();
+  expect(false, true, true, "with both grants out");
+
+  // An empty admin pool leaves the admin SQ waiting, an empty I/O pool does not
+  regate(b, true, false, true);
+  expect(false, true, true, "with the admin pool empty");
+  regate(b, true, true, false);
+  expect(false, true, false, "with the I/O pool empty");
+  regate(b, true, false, false);
+  expect(false, true, false, "with both pools empty");
+
+  // Fetch stop still ends the wait
+  regate(b, false, false, true);
+  expect(false, false, false, "with fetch stopped");
+  regate(b, true, false, true);
+  expect(false, true, true, "after fetch restarts");
+
+  // The reply ends the wait, and a pool still empty keeps the SQ out of the pending vector
+  b.reserve(0, 0, 2);
+  b.settle();
+  expect(false, false, true, "after a reply that left the admin pool empty");
+  regate(b, true, true, true);
+  expect(true, false, true, "once an admin tag is free");
+  b.reserve(1, 1, 0);
+  b.settle();
+  expect(true, false, false, "after both replies");
 }
 
 static void test_fdone_sqh(Bench& b) {
@@ -1829,6 +1874,8 @@ int main(int argc, char** argv) {
     test_reserve_limits(b);
   } else if (t == "granted_bit") {
     test_granted_bit(b);
+  } else if (t == "admin_wait_tags") {
+    test_admin_wait_tags(b);
   } else if (t == "fdone_sqh") {
     test_fdone_sqh(b);
   } else if (t == "cq_post") {

@@ -118,10 +118,11 @@ struct Bench {
     return s.exists && s.entries && !s.granted && avail[pool_of(q)] && fetch_en;
   }
 
-  // Holds entries and waits for its reserve reply, under the same gates
+  // Holds entries and waits for its reserve reply, under the same gates. The admin SQ
+  // ignores its empty pool here, because only its own grant can have emptied it.
   bool waiting(unsigned q) const {
     const Sq& s = sq[q];
-    return s.exists && s.entries && s.granted && avail[pool_of(q)] && fetch_en;
+    return s.exists && s.entries && s.granted && (avail[pool_of(q)] || q == 0) && fetch_en;
   }
 
   void configure(const Config& c) {

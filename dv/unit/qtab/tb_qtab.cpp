@@ -520,11 +520,13 @@ struct Bench {
   }
 
   // Pending as the architecture defines it. -1 means either value is allowed. Waiting
-  // is the same with the granted bit set instead of clear.
+  // is the same with the granted bit set instead of clear, except that the admin SQ
+  // keeps waiting with its pool empty, because its own grant holds the last admin tags.
   int model_pending(unsigned q, bool waiting = false) const {
     const Sq& s = sq[q];
     if (!s.exists || s.tail == s.ihead || !fetch_en || s.granted != waiting) return 0;
-    if (!(q == 0 ? admin_tag_avail : io_tag_avail)) return 0;
+    bool tags = q == 0 ? admin_tag_avail || waiting : io_tag_avail;
+    if (!tags) return 0;
     if (s.cqid < unsigned(NQ) && cq_blocked(s.cqid)) return s.zero_while_blocked ? 0 : -1;
 
     // An SQ whose CQ has no room may stay out of the vector
@@ -1288,13 +1290,17 @@ static void test_reserve_limits(Bench& b) {
   b.settle();
 }
 
+static void set_gates(Bench& b, bool fetch, bool admin_tags, bool io_tags) {
+  b.fetch_en = fetch;
+  b.admin_tag_avail = admin_tags;
+  b.io_tag_avail = io_tags;
+  b.global_change = b.run.cycle;
+}
+
 static void test_granted_bit(Bench& b) {
   // Settle after a change of the gates, which the vectors follow
   auto regate = [&b](bool fetch, bool admin_tags, bool io_tags) {
-    b.fetch_en = fetch;
-    b.admin_tag_avail = admin_tags;
-    b.io_tag_avail = io_tags;
-    b.global_change = b.run.cycle;
+    set_gates(b, fetch, admin_tags, io_tags);
     b.settle();
   };
 
@@ -1329,6 +1335,74 @@ static void test_granted_bit(Bench& b) {
   b.settle();
   regate(true, true, false);
   regate(true, true, true);
+}
+
+// Both vector bits of one SQ, checked in every cycle for a while
+static void watch_bits(Bench& b, unsigned q, bool pending, bool waiting, int cycles, const char* what) {
+  for (int i = 0; i < cycles; i++) {
+    bool pend = from_port(b.dut->sq_pending_o, NQ).bit(q);
+    bool wait = from_port(b.dut->sq_waiting_o, NQ).bit(q);
+    CHECK(b.run, pend == pending && wait == waiting, "%s: SQ %u pending %d waiting %d, expected %d and %d", what, q,
+          pend, wait, pending, waiting);
+    if (pend != pending || wait != waiting) return;
+    b.step();
+  }
+}
+
+// The admin pool serves only the admin SQ, so while its grant waits an empty pool
+// means that grant holds the last admin tags. The admin SQ must stay in the waiting
+// vector then, or a weighted round robin arbiter moves on to an I/O class. Fetch stop
+// still ends its wait, and the I/O SQs still leave with their own pool.
+static void test_admin_wait(Bench& b) {
+  constexpr int HOLD = 4 * int(LAG);
+
+  setup_queues(b, 2, 63, 63);
+  b.doorbell(false, 0, 6);
+  b.doorbell(false, 1, 6);
+  b.settle();
+  watch_bits(b, 0, true, false, 1, "admin SQ rung");
+  b.grant(0, 0, NO_RESERVE);
+  b.grant(1, 1, NO_RESERVE);
+  b.settle();
+  watch_bits(b, 0, false, true, 1, "admin SQ granted");
+  watch_bits(b, 1, false, true, 1, "SQ 1 granted");
+
+  // Admin pool empty, from its first cycle
+  set_gates(b, true, false, true);
+  watch_bits(b, 0, false, true, HOLD, "admin pool empty while its grant waits");
+  watch_bits(b, 1, false, true, 1, "admin pool empty, SQ 1 granted");
+
+  // I/O pool empty as well
+  set_gates(b, true, false, false);
+  b.settle();
+  watch_bits(b, 1, false, false, 1, "I/O pool empty while SQ 1 waits");
+  watch_bits(b, 0, false, true, HOLD, "both pools empty while the admin grant waits");
+
+  // Fetch stop ends the wait, and the admin SQ returns with fetch
+  set_gates(b, false, false, false);
+  b.settle();
+  watch_bits(b, 0, false, false, HOLD, "fetch stopped while the admin grant waits");
+  set_gates(b, true, false, false);
+  b.settle();
+  watch_bits(b, 0, false, true, HOLD, "fetch back while the admin grant waits");
+
+  // The reply ends the wait, and with the pool still empty the SQ is not pending
+  b.reserve(0, 0, 4);
+  b.settle();
+  CHECK(b.run, !b.rsv_seen.empty() && b.rsv_seen.back().second == 4, "admin reserve did not give 4 entries");
+  watch_bits(b, 0, false, false, HOLD, "admin reply with the pool empty");
+  set_gates(b, true, true, false);
+  b.settle();
+  watch_bits(b, 0, true, false, 1, "admin pool refilled");
+
+  // SQ 1 waits again once its pool is back, and its reply ends that
+  set_gates(b, true, true, true);
+  b.settle();
+  watch_bits(b, 1, false, true, 1, "I/O pool refilled while SQ 1 waits");
+  b.reserve(1, 1, 8);
+  b.settle();
+  watch_bits(b, 1, false, false, 1, "SQ 1 reply took its last entries");
+  CHECK(b.run, grant_and_reserve(b, 0, 8) == 2, "admin SQ did not give its last 2 entries");
 }
 
 static void test_fdone_sqh(Bench& b) {
@@ -1829,6 +1903,8 @@ int main(int argc, char** argv) {
     test_reserve_limits(b);
   } else if (t == "granted_bit") {
     test_granted_bit(b);
+  } else if (t == "admin_wait") {
+    test_admin_wait(b);
   } else if (t == "fdone_sqh") {
     test_fdone_sqh(b);
   } else if (t == "cq_post") {

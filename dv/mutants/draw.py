@@ -18,8 +18,8 @@ SEED = "trefoil-nvme mutants"
 
 HEADER = [
     "# Deliberate one-line test bugs. run.py applies each to a scratch copy of rtl/,",
-    "# never to the product. Rows are only added by draw.py, and a row leaves only when",
-    "# it does not build or its line is gone.",
+    "# never to the product. draw.py adds every row except those of kind hand, which",
+    "# recheck a mended fault. A row leaves only when it does not build or its line is gone.",
 ]
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "kind", "test"]
 

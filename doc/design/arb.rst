@@ -132,9 +132,13 @@ Reserve reply              tn_sqf sends the reserve in the cycle after the
 CQ full or out of room     The reply that finds no room sets the blocked bit
                            as it clears the granted bit, so the SQ is neither
                            pending nor waiting.
-Fetch stop, no tags left   The waiting vector takes the same gates as the
-                           pending vector. The reserve is already out and its
-                           reply still clears the granted bit.
+Fetch stop, no tags left   Fetch stop takes every SQ out of the waiting
+                           vector, and an empty I/O pool takes out the I/O
+                           SQs. An empty admin pool leaves the admin SQ
+                           waiting, because only its own grant can have
+                           emptied it and the reply may give tags back. The
+                           reserve is already out and its reply still clears
+                           the granted bit.
 SQ deleted                 Exists clears, which takes the SQ out of both
                            vectors, and the reserve in flight gets a count of
                            0. An SQ created again before that reply waits

@@ -45,15 +45,27 @@ reserve reply of a grant they already have:
 
 ``pending = exists & nonempty & ~granted & ~blocked & fetch_en & tags``
 
-``waiting = exists & nonempty & granted & ~blocked & fetch_en & tags``
+``waiting = exists & nonempty & granted & ~blocked & fetch_en & wait_tags``
 
 where ``tags`` is ``admin_tag_avail_i`` for SQ 0 and ``io_tag_avail_i`` for
-the others. Both come straight from the flops through one AND per bit, and
-no SQ is in both. tn_arb keeps a class's turn for its waiting SQs in weighted
-round robin. Taking the same gates means that fetch stop or an empty pool
-ends that wait as well. A delete leaves the granted bit set, because the
-reserve already sent for the grant still reaches stage 3 and clears it, and
-an SQ created again before that waits for the old reply.
+the others, and ``wait_tags`` is 1 for SQ 0 and ``io_tag_avail_i`` for the
+others. Both come straight from the flops through one AND per bit, and no SQ
+is in both. tn_arb keeps a class's turn for its waiting SQs in weighted
+round robin, and fetch stop ends that wait. An empty I/O pool ends it for
+the I/O SQs too, because none of them could take a grant anyway.
+
+The admin SQ is different. Its pool serves no other SQ, so when the pool is
+empty while the admin grant waits, that grant holds the last free admin
+tags, and its reply can give some of them back. We therefore keep the admin
+SQ waiting until the reply. If we let it go, tn_arb would move the class on
+and grant an I/O SQ ahead of the admin entries that the reply leaves behind.
+For example, a grant of 8 with 8 admin tags free reserves all of them, the
+reply gives 3 because the SQ wraps after 3 entries, and the 5 tags it
+returns let the admin SQ go again at once.
+
+A delete leaves the granted bit set, because the reserve already sent for
+the grant still reaches stage 3 and clears it, and an SQ created again
+before that waits for the old reply.
 
 Pipeline
 ^^^^^^^^

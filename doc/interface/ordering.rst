@@ -65,7 +65,9 @@ entries rung, apart from fetches chosen before its doorbell took effect and
 these cases, where the higher SQ cannot be fetched:
 
 - every tag of its pool is in use (tags 0 to 15 serve the admin SQ, the
-  others the I/O SQs),
+  others the I/O SQs), except that the admin SQ keeps its turn while its
+  own fetch waits for the reserve reply, even when that fetch took the
+  last admin tags, because the reply can give some of them back,
 - its CQ has no room for more commands or has parked completions, until
   that CQ takes a head doorbell or loses its last parked completion.
 

@@ -132,9 +132,13 @@ Reserve reply              tn_sqf sends the reserve in the cycle after the
 CQ full or out of room     The reply that finds no room sets the blocked bit
                            as it clears the granted bit, so the SQ is neither
                            pending nor waiting.
-Fetch stop, no tags left   The waiting vector takes the same gates as the
-                           pending vector. The reserve is already out and its
-                           reply still clears the granted bit.
+Fetch stop, no tags left   Fetch stop takes every SQ out of the waiting
+                           vector, and an empty I/O pool takes out the I/O
+                           SQs. An empty admin pool leaves the admin SQ
+                           waiting, because only its own grant can have
+                           emptied it and the reply may give tags back. The
+                           reserve is already out and its reply still clears
+                           the granted bit.
 SQ deleted                 Exists clears, which takes the SQ out of both
                            vectors, and the reserve in flight gets a count of
                            0. An SQ created again before that reply waits
@@ -147,6 +151,16 @@ CC.AMS changed             Round robin takes no class mask, so the hold ends
                            in the cycle AMS becomes 0. The class is chosen
                            the same way in both modes.
 =========================  ====================================================
+
+The I/O SQs must not keep waiting through an empty I/O pool the way the
+admin SQ does. An empty I/O pool takes every I/O SQ out of both vectors at
+once, so no lower class gets ahead, and the credits see no class at all
+until tags come back. If the SQs with a grant out stayed, they would be
+the only I/O SQs present, and the reload rule would fire as soon as their
+own classes ran out of credit while the hidden classes still had theirs.
+With weights 1, 5 and 1, one SQ per class and every I/O tag in use, the high
+class then takes from half to nearly all of the fetches, where the weights
+give it 0.14.
 
 Credit returns only add credit, and the SQ taken in a cycle is still pending
 in that cycle and waiting from the next, so neither opens a gap or adds a

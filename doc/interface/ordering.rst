@@ -65,7 +65,9 @@ entries rung, apart from fetches chosen before its doorbell took effect and
 these cases, where the higher SQ cannot be fetched:
 
 - every tag of its pool is in use (tags 0 to 15 serve the admin SQ, the
-  others the I/O SQs),
+  others the I/O SQs). A fetch of the admin SQ can set aside every free
+  admin tag until the queue table has told it how many entries it reads,
+  and the tags it will give back do not count as in use,
 - its CQ has no room for more commands or has parked completions, until
   that CQ takes a head doorbell or loses its last parked completion.
 

@@ -627,9 +627,9 @@ each case below.
 Faults found after release 1.0
 ------------------------------
 
-Three faults were found in units that release 1.0 laid out. The first two
-were fixed with the tests named here, which fail on the RTL before the fix
-unless the row says otherwise. The third, on the SGL path of tn_cmd, is
+Four faults were found in units that release 1.0 laid out. PR-1, PR-2 and
+PR-4 were fixed with the tests named here, which fail on the RTL before the
+fix unless the row says otherwise. PR-3, on the SGL path of tn_cmd, is
 open.
 
 .. list-table::
@@ -652,7 +652,8 @@ open.
        turn in the same way.
      - arbitration rule
      - tn_qtab gives a second vector of the SQs that hold entries and wait
-       for their reserve reply, gated like the pending vector, and tn_arb
+       for their reserve reply, gated like the pending vector (apart from
+       the admin pool, PR-4), and tn_arb
        counts an SQ that is pending or waiting as present when it chooses
        the next class. A class whose SQs all wait keeps its turn and
        nothing is granted meanwhile. Weighted round robin is no longer
@@ -700,3 +701,27 @@ open.
        below pass in a copy that was not kept.
      - ``sgl_reset_last_chunk``, ``mix_random`` seeds 3009 and 3021, all
        listed as known issues
+   * - PR-4
+     - Weighted round robin with AB 3, an admin SQ of 64 entries whose tail
+       is at 52 with all 16 admin tags free, 13 admin commands rung while
+       ARREADY is held, then 100 Flush entries on SQ 1. The SQE reads come
+       as admin 52 to 59, admin 60 to 63, four entries of SQ 1 and only then
+       admin entry 0. tn_sqf takes a grant's whole count from its pool until
+       the reserve reply, so the second admin grant emptied the admin pool,
+       tn_qtab gated the waiting vector with the pool like the pending
+       vector, and the admin SQ dropped out of the class choice while its
+       own grant waited.
+     - arbitration rule
+     - The admin SQ's bit of the waiting vector takes no admin pool gate,
+       because only its own grant can empty that pool while it waits. The
+       I/O SQs keep the I/O pool gate, since an empty I/O pool takes every
+       I/O SQ out at once and letting them wait through it upsets the
+       weighted shares (Design description, tn_arb).
+     - ``hold_admin_queue_end``, ``hold_admin_queue_end_b4``,
+       ``hold_admin_straddle_rand``, ``hold_admin_last_tags``, unit
+       ``qtab/admin_wait``, ``qtab/admin_wait_tags``, mutant m41. Unit
+       ``arb/admin_own_tags`` and ``arb/urgent_own_tags`` run tn_arb, which
+       did not change, against a bench that acts as tn_qtab with the new
+       gate. ``hold_urgent_last_io_tags``, ``hold_high_last_io_tags`` and
+       ``hold_high_cut_shares`` cover the I/O classes and pass before the
+       fix too

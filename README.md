@@ -291,22 +291,25 @@ given under After release 1.0.
 
 ## After release 1.0
 
-Two faults of units that release 1.0 laid out were fixed after it, and a
-third, a duplicate completion request on the SGL path of tn_cmd, is open
+Three faults of units that release 1.0 laid out were fixed after it, and a
+fourth, a duplicate completion request on the SGL path of tn_cmd, is open
 (Design review, Faults found after release 1.0). tn_pwr no longer counts unit
 requests in Q_STOPPED, so a stray response taken there leaves qactive_o low
 and the idle time running. Under weighted round robin, tn_qtab now gives
 tn_arb a vector of the SQs that wait for their reserve reply, and tn_arb
-keeps the turn of their class. The admin SQ and the urgent class are served
-first, and the shares follow the weights (0.502, 0.249 and 0.249 where the
-weights give 0.50, 0.25 and 0.25, `test`, wrr_class_shares). The figures
-below come from that RTL, which also has SGL.
+keeps the turn of their class. The admin SQ stays in that vector while its
+own grant holds the last free admin tags, so an admin grant cut by the
+queue end no longer lets an I/O SQ in before the admin entries after it.
+The admin SQ and the urgent class are served first, and the shares follow
+the weights (0.502, 0.249 and 0.249 where the weights give 0.50, 0.25 and
+0.25, `test`, wrr_class_shares). The figures below come from that RTL,
+which also has SGL.
 
 | figure | measured | target | make target (test) |
 | --- | --- | --- | --- |
-| cells, area (macros included) | 352,593, 107,956 um2 | | `synth` |
+| cells, area (macros included) | 352,400, 107,919 um2 | | `synth` |
 | flops (with reset), register files | 50,301 (15,972), 248 | | `synth` |
-| worst setup slack, slow corner, before placement | +176.1 ps register to register, +277.1 ps input to output, no failing endpoint | 0 | `synth` |
+| worst setup slack, slow corner, before placement | +137.7 ps register to register, +230.3 ps input to output, no failing endpoint | 0 | `synth` |
 | hold slack, slow corner, ideal clock | +41.2 ps | | `synth` |
 | control outputs unknown after reset from X | 0 of 200 cycles, and 0 of 15,981 flops with reset and clock-gate enables unknown | 0 | `synth` (gl_reset_check) |
 | gate-level Write and Read with PRPs and with SGLs | pass, 1,456 cycles, from flops without reset at 0 and at 1 | pass | `gl_test` |
@@ -329,7 +332,7 @@ part passes yet.
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | tn_pwr | 686 | 75 | 622 | 0 | +142.5, +330.7 ps | +58.2, +20.7 ps | `pnr` (pnr-pwr) |
 | tn_arb | 6,054 | 599 | 6,254 | 0 | +45.0, +544.6 ps | +72.5, +27.5 ps | `pnr` (pnr-arb) |
-| tn_qtab (reduced sizes) | 17,467 | 2,448 | 16,740 | 0 | +154.0, +494.3 ps | +71.4, +27.0 ps | `pnr` (pnr-qtab) |
+| tn_qtab (reduced sizes) | 17,503 | 2,439 | 16,788 | 0 | +170.8, +514.1 ps | +71.0, +27.2 ps | `pnr` (pnr-qtab) |
 | tn_cmd part cmd_core (reduced sizes) | 28,503 | 5,085 | 29,005 | 0 | +38.2, +437.1 ps | +76.2, +4.4 ps | `pnr` (pnr-cmd_core) |
 | tn_dma part dma_h2c | 32,267 | 5,310 | 31,219 | 0 | +337.4, +574.3 ps | +75.9, +10.9 ps | `pnr` (pnr-dma_h2c) |
 | tn_dma part dma_c2h | 21,420 | 3,921 | 20,916 | 0 | +319.7, +573.4 ps | +90.2, +15.3 ps | `pnr` (pnr-dma_c2h) |

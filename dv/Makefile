@@ -14,10 +14,11 @@ TB_HDRS := $(wildcard $(DV)/tb/*.h)
 RTL_SRCS := $(shell find $(DV)/../rtl $(DV)/formal/bind $(DV)/formal/checkers -name '*.sv' -o -name '*.svh' -o -name '*.f')
 
 # Lint warnings are reported by the lint target, so they must not stop a
-# simulation build here.
+# simulation build here. verilated.h includes vl_print.h, so Verilator's own
+# printing reaches the testbench, which reads the failed assertion's name.
 VFLAGS := --cc --exe --build --top-module tn_top \
   --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-  -CFLAGS "-std=c++20 -O2 -I$(DV)/tb" \
+  -CFLAGS "-std=c++20 -O2 -I$(DV)/tb -DVL_VERILATED_INCLUDE=\\\"vl_print.h\\\"" \
   -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" $(EXTRA_VFLAGS)
 
 # A coverage build also writes the counters of each run, from the final

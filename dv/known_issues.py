@@ -12,6 +12,11 @@ Entry = collections.namedtuple("Entry", "failure reason")
 LINE = re.compile(r"(\S+)((?:\s+(?:\d+|%s)(?=\s|$))*)\s*(.*)" % EVERY_SEED)
 FAILURE = re.compile(r'"([^"]*)"\s*(.*)')
 
+# Verilator's message for a failed assertion names its instance path, which
+# ends in the assertion's label
+VERILATOR_ASSERTION = re.compile(r"Assertion failed in (?:TOP\.)?([^\s:]+)")
+NAMED_ASSERTION = re.compile(r"design assertions? (?!failed\b)\w")
+
 
 def read_known(path):
     """Returns the entries as {(test, seed): Entry}, seed None for every seed,
@@ -43,6 +48,10 @@ def read_known(path):
             if not reason or not reason[0].isalpha():
                 errors.append(f"{where}: '{test}' gives no reason, or its reason does not begin with a letter")
                 continue
+            # Text shared by every assertion failure would excuse any of them
+            if "assertion" in failure.lower() and not NAMED_ASSERTION.search(failure):
+                errors.append(f"{where}: '{test}' quotes an assertion failure without naming the assertion")
+                continue
             for seed in seeds:
                 key = (test, None if seed == EVERY_SEED else int(seed))
                 if key in known:
@@ -50,6 +59,16 @@ def read_known(path):
                 else:
                     known[key] = Entry(failure, reason)
     return known, errors
+
+
+def assertion_failure(line):
+    """Verilator's message for a failed assertion in the form of the top-level
+    FAIL line, "design assertion NAME failed (PATH)", or None for any other line."""
+    found = VERILATOR_ASSERTION.search(line)
+    if not found:
+        return None
+    path = found.group(1)
+    return f"design assertion {path.rsplit('.', 1)[-1]} failed ({path})"
 
 
 def judge(known, test, seed, failure_line):

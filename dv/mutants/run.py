@@ -82,10 +82,13 @@ def build_top(rtl, obj, log, args, jobs, base=None):
     sources = sorted(f for f in os.listdir(tb) if f.endswith(".cpp"))
     os.makedirs(obj, exist_ok=True)
 
+    # verilated.h includes vl_print.h, so a failed assertion is named in the FAIL line
+    cflags = f'-std=c++20 -I{tb} -DVL_VERILATED_INCLUDE=\\"vl_print.h\\"'
+
     # Verilator writes each source path into the model (assertion and $stop messages), so it
     # runs from the folder above the copy and reads it as rtl/. Otherwise every mutant would
     # change the model files that name a source, and none of their objects could be reused.
-    rc, _ = sh(["verilator"] + TOP_VFLAGS + ["-CFLAGS", f"-std=c++20 -I{tb}", "-Mdir", obj, "-F",
+    rc, _ = sh(["verilator"] + TOP_VFLAGS + ["-CFLAGS", cflags, "-Mdir", obj, "-F",
                                             os.path.join(os.path.basename(rtl), "tn_top.f")]
                + [os.path.join(tb, f) for f in sources] + ["-o", "Vtn_top"], log, args.build_timeout,
                cwd=os.path.dirname(rtl))

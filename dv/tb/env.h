@@ -9,6 +9,7 @@
 #include "rules.h"
 #include "verilated.h"
 #include "verilated_syms.h"
+#include "vl_print.h"
 
 namespace tb {
 
@@ -161,6 +162,39 @@ struct HostCq {
   bool reap = true;
   uint64_t reaped = 0;
 };
+
+// What Verilator's error lines of one cycle say, for the FAIL line. A known
+// issue quotes this text, so the assertions are named in a fixed order and
+// two that fire together never read as one of them alone.
+inline std::string design_failure(const std::vector<std::string>& lines) {
+  const std::string marker = "Assertion failed in ";
+  std::vector<std::string> names, paths;
+  std::string other;
+  for (const auto& line : lines) {
+    size_t at = line.find(marker);
+    if (at == std::string::npos) {
+      if (other.empty()) other = line.substr(line.find("%Error"));
+      continue;
+    }
+    at += marker.size();
+    std::string path = line.substr(at, line.find(':', at) - at);
+    if (path.rfind("TOP.", 0) == 0) path.erase(0, 4);
+    std::string name = path.substr(path.rfind('.') + 1);
+    if (std::find(names.begin(), names.end(), name) == names.end()) names.push_back(name);
+    if (std::find(paths.begin(), paths.end(), path) == paths.end()) paths.push_back(path);
+  }
+  if (names.empty()) return other.empty() ? "design error, no message captured" : "design error: " + other;
+
+  std::sort(names.begin(), names.end());
+  std::sort(paths.begin(), paths.end());
+  auto join = [](const std::vector<std::string>& parts) {
+    std::string text;
+    for (const auto& part : parts) text += (text.empty() ? "" : ", ") + part;
+    return text;
+  };
+  return std::string(names.size() == 1 ? "design assertion " : "design assertions ") + join(names) + " failed (" +
+         join(paths) + ")";
+}
 
 class Env {
  public:
@@ -450,15 +484,17 @@ class Env {
   void advance() {
     now++;
     log().cycle = now;
+    std::vector<std::string> errors = take_design_errors();
     if (ctx->errorCount() > design_errors_) {
       design_errors_ = ctx->errorCount();
+      std::string failure = design_failure(errors);
       // Assertions are disabled in reset, so one that fires there is kept
       // apart and checked by the reset_assertions test alone
       if (in_reset || now < reset_end_ + 3) {
         reset_assert_errors++;
-        note("design assertion failed during reset");
+        note("%s during reset", failure.c_str());
       } else {
-        fail("design assertion failed");
+        fail("%s", failure.c_str());
       }
     }
     if (coal_checks && !(now & 15) && !host.aw_waiting()) {

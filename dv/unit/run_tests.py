@@ -9,7 +9,7 @@ import sys
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(1, os.path.join(HERE, ".."))
 
-from known_issues import judge, pass_note, read_known  # noqa: E402
+from known_issues import assertion_failure, judge, pass_note, read_known  # noqa: E402
 
 SUITE = os.path.join(HERE, "..", "tests", "cases", "unit_suite.txt")
 
@@ -69,7 +69,7 @@ def main():
                 if status == "FAIL":
                     errors = [l for l in lines if l.startswith("ERROR") or "%Error" in l]
                     if errors:
-                        detail = errors[0]
+                        detail = assertion_failure(errors[0]) or errors[0]
                     elif not any(l.startswith("FAIL ") for l in lines):
                         detail = f"exit code {proc.returncode}"
             except subprocess.TimeoutExpired:

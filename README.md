@@ -379,6 +379,8 @@ emitter with the walker), which is not done. So no release is named after
 | Under weighted round robin an urgent SQ alone with a queue of reads is fetched at its own pace, which can be slower than the instance would go if the other classes were served in between: 52.6 to 53.3 cycles per 512-byte read with one urgent, one high, one medium and one low SQ of 32 entries, burst 1, where the RTL before the hold gave 44.0 to 44.3 by serving the lower classes out of turn (a test run outside the suite). | Strict priority leaves the lower classes nothing while the urgent SQ holds entries. The urgent SQ then uses every fetch table entry, and tn_sqf frees an entry only once every older fetch of the same SQ has its data, so with host latency spread over 200 to 1,000 cycles an entry is held for about 850 cycles. At a fixed latency of 600 cycles the same case gives 38.3. The specification's figure (40 cycles over 64 queues) is met under weighted round robin too (`test`, perf_wrr_rand_512: 38.4). |
 | The `hold_` tests of the weighted round robin hold cannot see at the ports whether a reset, a quiescence request or a Delete I/O SQ met an SQ that waited for its reserve reply. | Grants are not seen at the ports, and a wait lasts a few cycles. `hold_reset_sweep` places the event 0 to 24 cycles after the doorbell of an urgent SQ whose grant takes its last entries, with the other classes streaming, and `hold_delete_create` deletes an SQ that is read one entry per grant on a fast host, so many of those events should meet a wait, but no run shows that one did. A quiescence request in that window is always denied, because commands are in flight, so the stop and wake in `hold_reset_sweep` come only once the instance is idle. `hold_cq_full_urgent` and `hold_cq_full_admin` excuse one lower-class read after the CQ is freed, a grant that can be chosen while the fetch table is full, so a design that passed the higher SQ exactly once there would not be caught. |
 | `hold_urgent_last_io_tags`, `hold_high_last_io_tags` and `hold_admin_last_tags` judge strict priority without excuse only in the probe that follows the higher SQ's doorbell, which is rung while no lower SQ has an entry unread. Elsewhere they excuse one lower read between two reads of the higher SQ, and a CQE frees its tag in the host's count only 20 cycles after its AW. `hold_high_last_io_tags` also allows two lower reads for every 256 entries of the high SQ. | A grant picked while the higher SQ could not be fetched waits in the grant register until tn_sqf has a free fetch entry, and the specification allows such a fetch. With up to 16 fetches in flight that wait has no bound the host can see. In `hold_admin_last_tags` the admin SQ was read up to 56 cycles after its doorbell's B response for the same reason, which the 20-cycle doorbell figure leaves out because it assumes a free fetch table entry. Weights of 256, 1 and 1 owe the medium and the low class one entry each a round. |
+| `hold_admin_straddle_rand` never counts an admin tag as freed within a round, so in a round of more than 16 admin commands (1 to 5 rounds a run) it judges the SQ 1 reads only up to the 16th admin entry. It also takes the SQE reads to reach AR in the order their fetches were chosen, which the design description gives (one read request FIFO in tn_sqf) and the interface specification does not. | Counting tag returns would need the admin CQE writes matched to the firmware's completions within the round. Each round starts with every admin command completed and 200 idle cycles, so every tag is free at its start. |
+| The arbitration rule of the interface specification (Ordering, Command arbitration) gives no latency for its exceptions. tn_arb chooses the class a cycle ahead, so in the cycle an SQ of a higher class comes back (a tag freed, a CQ released), a lower class can still be picked. | The assertions and the `hold_` tests allow for it by looking one or two cycles back. Found by reading the RTL. The specification has not been given a figure. |
 | The reset-matrix queue-delete tests (`reset_matrix_qdelete_*`) never issue a CQE of the deleted SQ after the OUTSTANDING read that returned 0, so their order check judges nothing. | `collide_delete_outstanding` does on every seed (6 to 8 CQEs judged per run), and its last CQE came at the fourth AW handshake after the read, the bound itself. |
 | The unit testbenches of tn_arb, tn_dma, tn_irq and tn_sqf, and the new unit tests of tn_hif, were written together with this release's fixes of those units, after reading their RTL. | The top-level tests at the limits, of faults in combination, of the port rules and of MSI-X against resets were written from the interface specification alone, without reading the RTL. review_desc_waits_rsp and be_desc_over_tags came from a read of the RTL. |
 | The coalescing model's state set per vector is bounded in practice, not by construction. | While the host write port is busy in every cycle no deadline passes. A state is dropped when another one covers it (Top-level testbench, Coalescing model), but states that owe different numbers of messages are never merged, and deadlines that differ by a few cycles in opposite directions keep many states apart. `mix_random` seed 2146 (COAL.TIME 1, COAL_TICK 1,000) and `mix_random_x3` seed 2153 (TIME 1, COAL_TICK 4,000), which are not in the suite, still stop with "vector 1 has more than 4096 states". Their states owe anything from no message to 25 after a busy stretch of tens of thousands of cycles. The other 21 of the 23 sweep runs that stopped there no longer do, and 15 of them are in the suite (`mix_random` seeds 2018, 2088, 2105, 2109, 2119, 2131, 2134, 2139, 2153 and 2160, and `mix_random_x3` seeds 2000, 2018, 2023, 2134 and 2166). All 15 pass. The largest set in the suite (`make test`) is 2,797, in `mix_random_x3` seed 2000. |

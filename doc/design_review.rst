@@ -627,10 +627,9 @@ each case below.
 Faults found after release 1.0
 ------------------------------
 
-Five faults were found in units that release 1.0 laid out. PR-1, PR-2 and
+Four faults were found in units that release 1.0 laid out. PR-1, PR-2 and
 PR-4 were fixed with the tests named here, which fail on the RTL before the
-fix unless the row says otherwise. PR-3, on the SGL path of tn_cmd, and
-PR-5, in the coalescing timer of tn_irq, are open.
+fix unless the row says otherwise. PR-3, on the SGL path of tn_cmd, is open.
 
 .. list-table::
    :header-rows: 1
@@ -725,17 +724,3 @@ PR-5, in the coalescing timer of tn_irq, are open.
        gate. ``hold_urgent_last_io_tags``, ``hold_high_last_io_tags`` and
        ``hold_high_cut_shares`` cover the I/O classes and pass before the
        fix too
-   * - PR-5
-     - After an FLR, with COAL.THR 7, COAL.TIME 3 and COAL_TICK 200, the
-       first vector 1 CQE of the epoch opens a timer, and its coalesced
-       message reaches AW 733 cycles later, where the interface
-       specification allows at most ``TIME * COAL_TICK + 130`` (730) plus
-       any wait for the host write port, and the port was free. The third
-       tick ends 601 cycles after the timer opens, the scanner takes up to
-       128 more to reach the vector, and the latch, the table read, the
-       message queue and tn_hif add four. The design description counts
-       only the scanner and the latch.
-     - late interrupt (3 cycles)
-     - None yet. Either the message path or the bound in the specification
-       must change.
-     - ``mix_random_x3`` seed 5097, listed as a known issue

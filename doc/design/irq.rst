@@ -91,15 +91,39 @@ and no release waiting. An expiry fires the vector and clears its count. A
 firing CQE clears the count too, which closes the timer. The stamp is only
 read while the count is nonzero, so it has no reset.
 
-The first tick can come one cycle after the timer opens, the scanner takes
-up to 129 cycles to come round, and latching the expiry takes one more. A
-coalesced message is therefore sent between ``(TIME - 1) * COAL_TICK + 1``
-and ``TIME * COAL_TICK + 130`` cycles after the first CQE it covers, plus any
-wait for the message queue. With COAL_TICK = 48,000 and TIME = 2, that is
-roughly 100 to 200 us at 480 MHz. The 9-bit stamps wrap after 512 ticks, so
-an expiry that is not taken within 256 ticks of becoming due is lost until
-the count wraps again. That can only happen with a very small COAL_TICK and
-a host that stalls writes for that long.
+With nothing in the way we take a CQE's event in the cycle of its AW
+handshake, and the timer opens then. The tick counter keeps its prescaler
+while no timer is open, so the TIME-th tick comes between ``(TIME - 1) *
+COAL_TICK + 1`` and ``TIME * COAL_TICK + 1`` cycles later. The scanner may
+have just passed the vector, so it takes up to 128 more cycles to come
+round. The expiry is offered and the table read in the cycle after the
+visit, the message enters the queue in the next, tn_hif accepts it in the
+one after, and AW comes a cycle later. That is ``TIME * COAL_TICK + 133`` cycles from the CQE's AW
+handshake with one timer open. With COAL_TICK = 48,000 and TIME = 2, that
+is roughly 100 to 200 us at 480 MHz.
+
+The interface specification adds six cycles for the way in. tn_cq can hold
+up to three earlier completions ahead of our CQE, and their vectors go to
+tn_irq first, one a cycle. Each of them also decrements its SQ's
+outstanding count before it leaves, and tn_cq lets at most one SQ head read
+go ahead of each decrement. Everything else that costs a cycle is counted
+one by one:
+
+- Each other vector whose expiry is offered while the scanner works round to
+  ours holds the scanner for that cycle. With every I/O vector running out
+  in one scan, the last message comes 127 cycles later than it would alone.
+- A release, and a table read for the register bus, take the event slot
+  from a waiting CQE or expiry.
+- A decrement waits while tn_qtab has an SQ tail doorbell, a reservation or
+  a fetch-done to take, because those come first on the SQ table.
+- Messages already queued, and the data and CQE writes that tn_hif takes
+  ahead of a message, show as busy cycles on the host write port, and so
+  does a full message queue.
+
+The 9-bit stamps wrap after 512 ticks, so an expiry that is not taken within
+256 ticks of becoming due is lost until the count wraps again. That can
+only happen with a very small COAL_TICK, or with a host that stalls writes
+for that long.
 
 THR, TIME and VEC_CD are read at every event, so a change applies from the
 next CQE or scanner visit. Setting VEC_CD or lowering THR does not close open

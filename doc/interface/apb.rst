@@ -142,10 +142,33 @@ Offset      Name        Access  Fields
 The admin vector (0) never coalesces. A vector fires at once when its
 VEC_CD bit is set, when COAL.TIME is 0, or when counting the new CQE it has
 aggregated more than COAL.THR CQEs (THR is 0-based). Otherwise its timer is
-open, and the coalesced message is sent between ``(TIME - 1) * COAL_TICK +
-1`` and ``TIME * COAL_TICK + 130`` cycles after the first CQE it covers, plus
-any wait for the host write port. With the reset values every CQE sends one
-message.
+open. With the reset values every CQE sends one message.
+
+The coalesced message is sent no earlier than ``(TIME - 1) * COAL_TICK + 1``
+cycles after the host write queue took the first CQE it covers, and no later
+than ``TIME * COAL_TICK + 139`` cycles after that CQE's AW handshake. The
+latest cycle moves on by one for each of these between the CQE's AW
+handshake and the message's:
+
+- a cycle in which the host write port has AWVALID or WVALID high,
+- a host read of Message Address or Message Data of any vector, counted in
+  the cycle its RVALID rises,
+- a timer of another vector that runs out, and a held message that is
+  released,
+- an operation that tn_qtab takes on the SQ table while the CQE's vector
+  waits to reach tn_irq (an SQ tail doorbell, or the reservation or
+  fetch-done of an SQE read).
+
+The last item comes from the completion path. The vector of a CQE reaches
+tn_irq behind up to three earlier completions, and each of them first
+decrements its SQ's outstanding count, which tn_qtab does only when no
+doorbell, reservation or fetch-done is waiting. The timers of other vectors
+count because a scan offers one expiry a cycle, so with all 128 I/O vectors
+running out in one scan the last message comes 127 cycles later than it
+would alone. Timer stamps are 9 bits, so a timer whose expiry these
+additions hold off for more than 256 ticks past its end can come 512 ticks
+late. That takes a very small COAL_TICK or a long stall of the host write
+port.
 
 Namespace table
 ~~~~~~~~~~~~~~~

@@ -200,8 +200,12 @@ timer                          current COAL.TIME ticks, counted from its
                                current THR, and the message covers every
                                CQE the timer held. When COAL.TIME is written
                                0, every open timer sends its message within
-                               260 cycles of the write, plus any wait for
-                               the host write port. No message is lost.
+                               132 cycles of the write's PREADY, plus the
+                               additions listed for a coalesced message
+                               (Firmware registers, Per-vector interrupt
+                               settings) from the PREADY on, so 259 cycles
+                               with all 128 I/O timers open and nothing else
+                               in the way. No message is lost.
 PBA read and a pending bit     The read returns each bit as it stood in one
 being set or cleared           cycle between its AR handshake and its
                                RVALID, so the order is free. A bit is

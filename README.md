@@ -369,7 +369,7 @@ emitter with the walker), which is not done. So no release is named after
 | Entries reserved but not yet read when fetch stops (shutdown, reset) are dropped. | They are recovered only by the next controller clear. |
 | An Abort slot armed for more than 32,768 fetches can close early. | The fetch sequence number is 16 bits. |
 | An Abort matches a command only at decode or before its next chunk, so a command whose chunks are all at the back end is not aborted and the slot closes as not aborted. | Abort is best effort. A cancel-one is sent only for a command that still had chunks to dispatch. |
-| A coalescing timer can fire up to 512 ticks late with a very small COAL_TICK and a stalled host. | Stamps are 9 bits. |
+| A coalescing timer can fire up to 512 ticks late when its expiry is held off for more than 256 ticks past its end. | Stamps are 9 bits. The hold-off is made of the additions to the coalesced message bound (Interface specification, Per-vector interrupt settings), so it takes a very small COAL_TICK or a stalled host write port. |
 | Two mutant proofs are not eqy or mcy runs: m07 uses Yosys equivalence passes at the `TN_SMALL` sizes, and m08 and m30 a SymbiYosys miter under the read channel rules. | eqy cuts at every matched flop, and the m07 fault is masked by a second flop (the partition of `irq_valid_o` fails there). eqy takes no assumptions, which m08 and m30 need. |
 | A chained SGL costs one host round trip per segment, and the SGL walker follows only the head command's chain while it waits, so lists of tiny data blocks on short chains move slowly and hold up the commands behind them. | The architecture accepts one round trip per segment, but not the lack of overlap between commands. `sgl_block_sizes_unbounded` and `sgl_prp_mix_unbounded` (blocks from 4 bytes, chains every 2 to 64 descriptors) need 2.5 to 4.8 million cycles and fail at the 2,000,000-cycle limit at every suite seed. Every check passed when those runs were given more cycles. `sgl_block_sizes` and `sgl_prp_mix` run the same lists with the segment reads of each list bounded, and pass. The soak tests allow every segment read a round trip at the longest host latency, in the completion bound and in the cycle limit. `mix_random` seeds 2018 and 2105 and `mix_random_x3` seed 1018, each held up by one command of 2,189, 736 or 2,367 segments, pass in 2,213,708, 2,264,985 and 4,435,446 cycles. |
 | The read beat buffers of tn_hif take 55 register-file macros (32 KiB for tn_dma alone). | Data reads must cover 1,000 cycles of host latency at full rate with R never held, so tn_dma's buffer holds all 64 reads of 16 beats. |
@@ -392,7 +392,6 @@ emitter with the walker), which is not done. So no release is named after
 | An SQ made through the queue table while its CQ does not exist is fetched when rung, and those commands never complete, even once the CQ is made. The SQ is not fetched again until a controller reset. Commands in flight when firmware deletes their CQ are stranded the same way, and an SQ made with a CQID above 128 and then rung stops on the tn_cq assertion ParkCqInRange. | The interface specification lets a CFG write make an SQ whatever its CQID, and says neither whether such an SQ is fetched nor what becomes of completions whose CQ was deleted. `qtab_cfg_create` fails on the first case at every suite seed. The other two were seen in runs outside the suite (seed 1), because the specification gives them no outcome to check. |
 | A controller reset or FLR that stops dispatch while the last chunk of an SGL read is part way in makes tn_cmd ask tn_cq twice for that command's completion (Design review, PR-3). `sgl_reset_last_chunk` and `mix_random` seeds 3009 and 3021 fail on the tag-life assertion CplTagOut and are listed. A sweep of seeds 5000 to 5149 outside the suite found six more runs that fail on CplTagOut within 740 cycles of an FLR or CC.EN clear with SGL commands drawn (`mix_random` 5046 and 5090, `mix_random_x3` 5030, 5055, 5124 and 5142). | The closed chunk counts as dispatched, so its drop finishes the command, and the trimming STOP after the drain finishes it again. The second request comes during the reset. In the mutant flow's build of the unchanged RTL, which binds no formal checkers, those six runs pass every host-side check, so there the second request did not reach the host as a second CQE, but that was not traced in general. A bad record that cuts the last chunk of an SGL command looks open to the same race without a reset (found by reasoning). PRP commands never close a chunk. The fix is not made. |
 | The buffer write error check of the soak tests counts writes that complete with Internal Error after an abrupt shutdown as hits of its own fault, and then fails with "buffer write error failed N commands, expected one" (`mix_random` seed 5141 and `mix_random_x3` seeds 5045, 5117 and 5141 of a sweep outside the suite, 345 to 1,050 cycles after an abrupt shutdown that came while a buffer write error was open). | A testbench fault, not fixed. The specification gives Internal Error to commands whose host reads an abrupt shutdown stops, and in seed 5141 the seven extra commands were such writes, 203 to 548 cycles after the shutdown (seen with print lines in a copy of the testbench). The other three seeds were not traced. All four fail the same way on the RTL before the admin waiting gate. |
-| A coalesced MSI-X message can reach AW up to 3 cycles past the specification's bound of `TIME * COAL_TICK + 130` cycles after its first CQE with the host write port free (Design review, PR-5). `mix_random_x3` seed 5097, found by a sweep outside the suite, is in the suite as a known issue: the first timer after an FLR (TIME 3, COAL_TICK 200) fires after 733 cycles. | The third tick ends 601 cycles after the timer opens, the scanner takes up to 128 more cycles to reach the vector, and the latch, the table read, the message queue and tn_hif add four, while the design description counts only the scanner and the latch. Traced with print lines in a copy of the RTL. Not fixed. Whether the path or the bound should change is open. |
 | The coalescing model wants a message of its own for a CQE that fires while an unmask write of its vector is in flight: `mix_random_x3` seed 5113 (outside the suite) stops with "vector 0 has no message by @80128" after two admin CQEs that came between the unmask write's acceptance and its B response. | A testbench fault, not fixed. The model takes the unmask at the write's acceptance, while tn_irq took both CQEs as masked, set the PBA bit and sent one message in the cycle after the B response, as the interface specification's release after an unmask gives. The model lets a CQE join only a release that was already owed. The specification also gives no bound for a message that fires at once, and the model holds those to 130 cycles. |
 | After tn_cmd closes a chunk at a reset, its sequencer takes the next job from the dispatch queue and sends that job's SET while dispatch is stopped, and a Flush or Write Zeroes that an Abort matches is even taken off the queue, although the tn_cmd design page says that no job is taken while dispatch is stopped (seen in `mix_random` seeds 3009 and 3021). | No run showed a wrong result from it. The page and the RTL have not been brought together. |
 | `wrr_random_classes` can draw settings under which its classes stay backlogged over too few entries to judge the shares, and then stops on its own check ("the classes stayed backlogged over only 220 entries", seed 3004, outside the suite). | A limit of the test's draw of weights and burst (weights 10, 4 and 8, AB 3 there), not of the design. Its priority check passed at that seed. |

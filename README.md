@@ -361,7 +361,7 @@ emitter with the walker), which is not done. So no release is named after
 | A queued MSI-X message dropped because its vector was masked, followed by a CQE on the same vector after the unmask, can give one extra message for that vector. | The drop sets the PBA bit and the release after the unmask sends one message as well as the new CQE's. A message is never lost, and the host finds the CQ entries either way. |
 | The SQE window (MB_SEL) shows the stored SQE of any tag, also one left from before a reset. | Only firmware reads the window, and the command context RAM is not cleared by a reset. Transfers and completions for such a tag are refused. |
 | A firmware transfer request waits in the dispatch queue behind every I/O chunk ahead of it. In `mbox_misuse_mix` seed 1050 a 4-byte transfer waited 118,070 cycles behind a 1.55 MiB Read, whose chunks left at about 11.5 bytes a cycle. The buffer answered reads in 3 to 200 cycles, and tn_dma reads at most 64 beats ahead for a buffer-to-host move, so that move runs below one beat a cycle once the buffer takes more than about 64 cycles. | Firmware transfers share the dispatch queue and the data mover with I/O, and the specification gives no bound for them or for the buffer latency. The test used to fail on its own count of admin commands sent (10 of 20 at seed 1050, and 11 of the 100 seeds from 2000 to 2099). It now runs on, for at most 600,000 more cycles, until it has sent 20. All of those seeds, and 50 and 52, pass in a build with `--x-initial-edge` after at most 270,892 more cycles (seed 2010), and 1050 runs in the suite. |
-| With coalescing on, the reference model does not judge a vector that is masked, or has a pending bit or a release owed, when a controller reset or FLR begins, until a whole timer has passed after it can signal again following the clear. | Its messages are then checked by the environment's scoreboard rules only. The specification gives no bound from a CQE or an unmask to its message, so the model holds an immediate message and a release to 130 cycles plus the port wait, and a message lost at a controller reset or FLR is judged only at settle points before and after the reset. |
+| With coalescing on, the reference model does not judge a vector that is masked, or has a pending bit or a release owed, when a controller reset or FLR begins, until a whole timer has passed after it can signal again following the clear. | Its messages are then checked by the environment's scoreboard rules only. The specification gives no bound from an immediate CQE or an unmask to its message, so the model holds an immediate message and a release to 139 cycles plus the allowance it gives a coalesced message, and a message lost at a controller reset or FLR is judged only at settle points before and after the reset. |
 | While the buffer write channel is held, a Read or Dataset Management command fetched behind a write still waits for the channel to move. Flush and Write Zeroes pass the stalled write on their own path (`dispatch_under_write_hold`). | PRP records of all data commands come from tn_prp in one order, so the chunk sequencer takes data commands in order, and the write chunks ahead wait for tn_dma, whose chunk table stays full while buffer writes are held. |
 | Most cross-unit invariants are proved by bounded checks. The MSI-X-after-CQE rule of tn_irq, the reserve bound, the host write order of tn_hif and the tag rules of tn_sqf hold at every depth, the last with at most four fetches open. | The tag-life argument joins the complete tn_sqf proof with tn_cmd, tn_cq and tn_qtab proofs of depth 10 to 16 and holds to 10 cycles, which does not reach a back-end completion or a data move. Another attempt at complete proofs of those three did not close: k-induction over tn_cq stage invariants on its steady path, and PDR on the other two. The Abort rules are proved with the slots free only to depth 10 (`cmd_abort`), which reaches hits at decode and slots that close without a hit but not a hit of the sequencer, so the cancel-one rules and the slot rules of tn_ctl rest on simulation (the Abort checker is bound into every top-level test), and the tag-life task of tn_cmd keeps the slots idle to keep its depth of 16. The tn_sqf harness now lets a grant that was not taken drop, as tn_arb may. Formal proofs (Depths) gives each depth, what it covers and the attempts. |
 | A CQE's SQHD covering its own entry rests on a pipeline margin of one cycle. | The fetch-done reaches the queue table two cycles after the last beat and tn_cq reads the head at least two cycles after it takes the completion. A checker bound into every top-level test asserts the rule. |
@@ -392,7 +392,7 @@ emitter with the walker), which is not done. So no release is named after
 | An SQ made through the queue table while its CQ does not exist is fetched when rung, and those commands never complete, even once the CQ is made. The SQ is not fetched again until a controller reset. Commands in flight when firmware deletes their CQ are stranded the same way, and an SQ made with a CQID above 128 and then rung stops on the tn_cq assertion ParkCqInRange. | The interface specification lets a CFG write make an SQ whatever its CQID, and says neither whether such an SQ is fetched nor what becomes of completions whose CQ was deleted. `qtab_cfg_create` fails on the first case at every suite seed. The other two were seen in runs outside the suite (seed 1), because the specification gives them no outcome to check. |
 | A controller reset or FLR that stops dispatch while the last chunk of an SGL read is part way in makes tn_cmd ask tn_cq twice for that command's completion (Design review, PR-3). `sgl_reset_last_chunk` and `mix_random` seeds 3009 and 3021 fail on the tag-life assertion CplTagOut and are listed. A sweep of seeds 5000 to 5149 outside the suite found six more runs that fail on CplTagOut within 740 cycles of an FLR or CC.EN clear with SGL commands drawn (`mix_random` 5046 and 5090, `mix_random_x3` 5030, 5055, 5124 and 5142). | The closed chunk counts as dispatched, so its drop finishes the command, and the trimming STOP after the drain finishes it again. The second request comes during the reset. In the mutant flow's build of the unchanged RTL, which binds no formal checkers, those six runs pass every host-side check, so there the second request did not reach the host as a second CQE, but that was not traced in general. A bad record that cuts the last chunk of an SGL command looks open to the same race without a reset (found by reasoning). PRP commands never close a chunk. The fix is not made. |
 | The buffer write error check of the soak tests counts writes that complete with Internal Error after an abrupt shutdown as hits of its own fault, and then fails with "buffer write error failed N commands, expected one" (`mix_random` seed 5141 and `mix_random_x3` seeds 5045, 5117 and 5141 of a sweep outside the suite, 345 to 1,050 cycles after an abrupt shutdown that came while a buffer write error was open). | A testbench fault, not fixed. The specification gives Internal Error to commands whose host reads an abrupt shutdown stops, and in seed 5141 the seven extra commands were such writes, 203 to 548 cycles after the shutdown (seen with print lines in a copy of the testbench). The other three seeds were not traced. All four fail the same way on the RTL before the admin waiting gate. |
-| The coalescing model wants a message of its own for a CQE that fires while an unmask write of its vector is in flight: `mix_random_x3` seed 5113 (outside the suite) stops with "vector 0 has no message by @80128" after two admin CQEs that came between the unmask write's acceptance and its B response. | A testbench fault, not fixed. The model takes the unmask at the write's acceptance, while tn_irq took both CQEs as masked, set the PBA bit and sent one message in the cycle after the B response, as the interface specification's release after an unmask gives. The model lets a CQE join only a release that was already owed. The specification also gives no bound for a message that fires at once, and the model holds those to 130 cycles. |
+| The coalescing model wants a message of its own for a CQE that fires while an unmask write of its vector is in flight: `mix_random_x3` seed 5113 (outside the suite) stops with "vector 0 has no message by @80128" after two admin CQEs that came between the unmask write's acceptance and its B response. | A testbench fault, not fixed. The model takes the unmask at the write's acceptance, while tn_irq took both CQEs as masked, set the PBA bit and sent one message in the cycle after the B response, as the interface specification's release after an unmask gives. The model lets a CQE join only a release that was already owed. The specification also gives no bound for a message that fires at once, and the model holds those to 139 cycles plus the allowance it gives a coalesced message. |
 | After tn_cmd closes a chunk at a reset, its sequencer takes the next job from the dispatch queue and sends that job's SET while dispatch is stopped, and a Flush or Write Zeroes that an Abort matches is even taken off the queue, although the tn_cmd design page says that no job is taken while dispatch is stopped (seen in `mix_random` seeds 3009 and 3021). | No run showed a wrong result from it. The page and the RTL have not been brought together. |
 | `wrr_random_classes` can draw settings under which its classes stay backlogged over too few entries to judge the shares, and then stops on its own check ("the classes stayed backlogged over only 220 entries", seed 3004, outside the suite). | A limit of the test's draw of weights and burst (weights 10, 4 and 8, AB 3 there), not of the design. Its priority check passed at that seed. |
 | `peers_buf_writes_wait` can run past the cycle limit without a fault: seed 3018, outside the suite, needs 2,273,600 cycles and passes when given more. | The peer tests cut the share of large commands for the host and buffer write freedoms only, not for buffer writes that wait for reads. |

@@ -355,6 +355,11 @@ class Env {
       }
     };
     ref.coal.port_wait = [this](uint64_t from, uint64_t to) { return port_busy(from, to); };
+    ref.coal.port_events = [this](uint64_t from, uint64_t to) { return between(port_events_, from, to); };
+    ref.coal.sq_events = [this](uint64_t from, uint64_t to) { return between(sq_events_, from, to); };
+    bar.on_read_accept = [this](const RegOp& op) {
+      if (op.addr >= 0x2000 && op.addr < 0x2000 + 16 * NUM_QUEUES && (op.addr & 15) < 12) port_events_.push_back(now);
+    };
     ref.coal.ready_through = [this](uint64_t from, uint64_t to) { return awready_through(from, to); };
     ref.coal.horizon = [this] { return std::min(now, host.oldest_aw_waiting()); };
     ref.msix.on_block = [this](unsigned v, bool blocked, uint64_t at, bool side_band) {
@@ -497,6 +502,7 @@ class Env {
         fail("%s", failure.c_str());
       }
     }
+    if (coal_checks) ref.coal.tick(now);
     if (coal_checks && !(now & 15) && !host.aw_waiting()) {
       std::string late = ref.coal.check(now);
       if (!late.empty()) fail("MSI-X coalescing: %s", late.c_str());
@@ -512,6 +518,8 @@ class Env {
     reset_gen++;
     top->rst_ni = 0;
     host.reset();
+    for (auto& reads : sqe_reads_) reads.clear();
+    sqe_read_sq_.clear();
     buf.reset();
     be.reset();
     bar.reset();
@@ -1701,6 +1709,9 @@ class Env {
                  s.rung_tail);
       }
       s.last_sqe_ar = now;
+      sqe_reads_[q].push_back({r.ar_seq, false});
+      sqe_read_sq_[r.ar_seq] = q;
+      sq_event();
       if (on_sqe_read) on_sqe_read(q, n, now);
       if (s.db_waiting) {
         s.db_latency.push_back(now - s.db_cycle);
@@ -1778,6 +1789,7 @@ class Env {
 
   void on_host_rdone(const HostRead& r) {
     progress++;
+    sqe_read_done(r.ar_seq);
     int q = sq_of_addr(r.addr);
     if (q < 0) return;
     HostSq& s = sq[q];
@@ -1800,6 +1812,7 @@ class Env {
         if (h.exists && value < h.size && dist(h.head_seen, value, h.size) <= dist(h.head_seen, h.ctl_tail, h.size))
           h.head_seen = value;
       } else {
+        sq_event();
         HostSq& s = sq[q];
         if (s.exists && value < s.size) {
           if (value != s.rung_tail && !s.db_waiting) {
@@ -2358,6 +2371,35 @@ class Env {
   bool cc_en_ = false, flr_seen_ = false;
   uint64_t busy_base_ = 0;
   std::vector<uint64_t> busy_sum_{0};
+
+  // Port events that may hold a coalesced message back, in cycle order
+  std::vector<uint64_t> port_events_, sq_events_;
+  // SQE reads of each SQ in AR order, by AR number, and whether their data is in
+  std::deque<std::pair<uint64_t, bool>> sqe_reads_[NUM_QUEUES];
+  std::map<uint64_t, unsigned> sqe_read_sq_;
+
+  static uint64_t between(const std::vector<uint64_t>& events, uint64_t from, uint64_t to) {
+    if (to <= from) return 0;
+    return std::lower_bound(events.begin(), events.end(), to) - std::lower_bound(events.begin(), events.end(), from);
+  }
+  void sq_event() {
+    port_events_.push_back(now);
+    sq_events_.push_back(now);
+  }
+  // A fetch-done comes after the last beat of its read and in AR order
+  // within the SQ, so one that completes early waits for the older ones
+  void sqe_read_done(uint64_t ar) {
+    auto found = sqe_read_sq_.find(ar);
+    if (found == sqe_read_sq_.end()) return;
+    auto& reads = sqe_reads_[found->second];
+    sqe_read_sq_.erase(found);
+    auto it = std::find_if(reads.begin(), reads.end(), [ar](const auto& r) { return r.first == ar; });
+    if (it != reads.end()) it->second = true;
+    while (!reads.empty() && reads.front().second) {
+      reads.pop_front();
+      sq_event();
+    }
+  }
   std::set<std::string> reset_outputs_seen_;
   bool stale_reported_ = false;
   std::set<uint64_t> used_pages_;

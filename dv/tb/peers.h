@@ -477,6 +477,7 @@ class AxilMaster {
   Stall b_stall, r_stall;
   std::function<void(const RegOp&)> on_write_accept;
   std::function<void(const RegOp&)> on_write_b;
+  std::function<void(const RegOp&)> on_read_accept;
 
   explicit AxilMaster(Vtn_top* t) : top(t) {}
 
@@ -556,6 +557,7 @@ class AxilMaster {
       if (t->s_axil_arvalid_i && t->s_axil_arready_o) {
         ar_done_ = true;
         op->accepted = now;
+        if (on_read_accept) on_read_accept(*op);
       }
       if (t->s_axil_rvalid_o && t->s_axil_rready_i) {
         TB_CHECK(ar_done_, "BAR0 R before the read was taken");

@@ -2,6 +2,7 @@
 #pragma once
 
 #include <algorithm>
+#include <array>
 #include <deque>
 #include <functional>
 #include <map>
@@ -529,15 +530,32 @@ class MsixRef {
 // Interrupt coalescing as the interface specification gives it (Firmware
 // registers, Per-vector interrupt settings, and COAL writes under Requests
 // that meet). A coalesced message comes between (TIME - 1) * COAL_TICK + 1
-// and TIME * COAL_TICK + 130 cycles after the first CQE it covers, and a
-// TIME written 0 closes an open timer within 260 cycles of the write, both
-// plus any wait for the host write port. We take a vector that fires at
-// once to be held to the same 130 cycles after its CQE.
-constexpr uint64_t COAL_LATE = 130;
-constexpr uint64_t COAL_CLOSE_LATE = 260;
-// Known issue: a timer can fire up to 512 ticks late with a very small
-// COAL_TICK and a stalled host, because the stamps are 9 bits. We grant it
-// once the port has been busy for half the stamp range.
+// and TIME * COAL_TICK + 139 cycles after the first CQE it covers, and a
+// TIME written 0 closes an open timer within 132 cycles of the write, both
+// plus the allowance below. We take a vector that fires at once, and a
+// release, to be held to the same 139 cycles.
+constexpr uint64_t COAL_LATE = 139;
+constexpr uint64_t COAL_CLOSE_LATE = 132;
+// The allowance adds one cycle for each busy cycle of the host write port,
+// host read of a table address or data word, SQ tail doorbell, SQE
+// reservation and SQE fetch-done, and for each timer run out or release of
+// another vector. The port shows a doorbell or a fetch-done a few cycles
+// before tn_qtab takes it, so port events count from COAL_LOOKBACK cycles
+// before the window opens.
+constexpr uint64_t COAL_LOOKBACK = 32;
+// A vector that can't signal hides its expiries, so while it may have an
+// open timer it counts once every COAL_BLOCKED_PERIOD cycles, and once at
+// each mask, unmask and CQE. These count from COAL_BLOCKED_LOOKBACK cycles
+// before the window opens, which takes in at least one period.
+constexpr uint64_t COAL_BLOCKED_PERIOD = 128;
+constexpr uint64_t COAL_BLOCKED_LOOKBACK = 160;
+// SQ table operations delay the start of a timer only while its first
+// CQE's vector waits to reach tn_irq, which we take to end within this many
+// cycles of the CQE's AW handshake
+constexpr uint64_t COAL_ARRIVAL = 64;
+// A timer can fire up to 512 ticks late with a very small COAL_TICK and a
+// stalled host, because the stamps are 9 bits. We grant it once the
+// allowance reaches half the stamp range.
 constexpr uint64_t COAL_STAMP_TICKS = 512;
 // A CQE reaches tn_irq a few cycles either side of what the port shows,
 // and a register write takes effect a few cycles either side of PREADY
@@ -606,6 +624,7 @@ class CoalRef {
   struct Window {
     uint64_t lo, base, from;
     bool timer;
+    uint64_t sq_from = 0, sq_to = 0;  // SQ operations that may hold the timer back
   };
 
   Vec vec[NUM_QUEUES];
@@ -613,6 +632,9 @@ class CoalRef {
   bool resetting = false;
   // Busy cycles of the host write port in [from, to)
   std::function<uint64_t(uint64_t from, uint64_t to)> port_wait;
+  // Port events in [from, to) that hold a message back, and the SQ
+  // doorbells and SQE operations among them
+  std::function<uint64_t(uint64_t from, uint64_t to)> port_events, sq_events;
   // Whether AWREADY was high in every cycle from one to the other
   std::function<bool(uint64_t from, uint64_t to)> ready_through;
   // No message or overdue check still to come names a cycle before this
@@ -663,6 +685,7 @@ class CoalRef {
   // or U of the event. A vector met by a reset goes loose instead.
   void blocked(unsigned v, bool b, uint64_t at, bool side_band = false) {
     Vec& x = vec[v];
+    hidden(at);
     if (resetting || x.loose) {
       if (b) {
         x.loose = true;
@@ -731,6 +754,7 @@ class CoalRef {
     Vec& x = vec[v];
     cqes++;
     x.last_cqe = aw;
+    if (x.blocked) hidden(aw);
     if (x.loose) return "";
     std::vector<size_t> cfgs = settings_between(lo > COAL_SKEW ? lo - COAL_SKEW : 0, aw + COAL_SKEW);
     std::vector<State> next;
@@ -830,6 +854,18 @@ class CoalRef {
     late_messages += late;
     release_messages += release;
     return settle(v, next, "message", m);
+  }
+
+  // Called every cycle. A loose vector may have an open timer for one
+  // timer length after its last CQE.
+  void tick(uint64_t now) {
+    if (now % COAL_BLOCKED_PERIOD) return;
+    for (const Vec& x : vec) {
+      if (!x.blocked) continue;
+      bool open = x.loose ? x.last_cqe && now <= timer_end(x.last_cqe, false).at + COAL_LATE
+                          : std::any_of(x.states.begin(), x.states.end(), [](const State& s) { return s.count; });
+      if (open) hidden(now);
+    }
   }
 
   // Drops states whose message is overdue at cycle now, when every AW
@@ -938,15 +974,49 @@ class CoalRef {
     size_t n = applying(o);
     End a = timer_end(o.first_lo, true, n), b = timer_end(o.first_hi, false, n);
     uint64_t lo = std::max(a.at, o.first_lo + 1);
-    return {lo, b.at + (b.by_write ? COAL_CLOSE_LATE : COAL_LATE), lo > COAL_SKEW ? lo - COAL_SKEW : 0, true};
+    uint64_t base = b.at + (b.by_write ? COAL_CLOSE_LATE : COAL_LATE);
+    return {lo, base, before(lo, COAL_SKEW), true, before(o.first_lo, COAL_LOOKBACK), o.first_hi + COAL_ARRIVAL};
   }
 
   uint64_t deadline(const Window& w, uint64_t until) {
-    uint64_t wait = until > w.from && port_wait ? port_wait(w.from, until) : 0;
+    uint64_t wait = allowance(w, until);
     uint64_t d = w.base + wait;
     uint64_t len = hist.back().tick_cycles();
     if (w.timer && wait >= COAL_STAMP_TICKS / 2 * len) d += COAL_STAMP_TICKS * len;
     return d;
+  }
+
+  // Every window counts the same kinds of events, each over its own part
+  // [from, to) of the cycles before until
+  enum EventKind : uint8_t { BUSY, PORT, HIDDEN, SQ_OPS };
+  struct Part {
+    EventKind kind;
+    uint64_t from, to;
+  };
+  std::array<Part, 4> parts(const Window& w) const {
+    return {{{BUSY, w.from, UINT64_MAX},
+             {PORT, before(w.from, COAL_LOOKBACK), UINT64_MAX},
+             {HIDDEN, before(w.from, COAL_BLOCKED_LOOKBACK), UINT64_MAX},
+             {SQ_OPS, w.sq_from, w.sq_to}}};
+  }
+  uint64_t events(EventKind kind, uint64_t from, uint64_t to) const {
+    if (to <= from) return 0;
+    switch (kind) {
+      case BUSY:
+        return port_wait ? port_wait(from, to) : 0;
+      case PORT:
+        return port_events ? port_events(from, to) : 0;
+      case SQ_OPS:
+        return sq_events ? sq_events(from, to) : 0;
+      default:
+        return std::lower_bound(hidden_.begin(), hidden_.end(), to) -
+               std::lower_bound(hidden_.begin(), hidden_.end(), from);
+    }
+  }
+  uint64_t allowance(const Window& w, uint64_t until) const {
+    uint64_t sum = 0;
+    for (const Part& p : parts(w)) sum += events(p.kind, p.from, std::min(until, p.to));
+    return sum;
   }
 
  private:
@@ -957,6 +1027,17 @@ class CoalRef {
         if (o.late || o.kind == RELEASE) return true;
     }
     return false;
+  }
+
+  static uint64_t before(uint64_t c, uint64_t n) { return c > n ? c - n : 0; }
+
+  // Hidden events of vectors that can't signal, in cycle order. One that
+  // the model learns late is placed no earlier than the horizon, so that a
+  // comparison made at an earlier t0 stays valid.
+  std::vector<uint64_t> hidden_;
+  void hidden(uint64_t c) {
+    if (horizon) c = std::max(c, horizon());
+    hidden_.insert(std::upper_bound(hidden_.begin(), hidden_.end(), c), c);
   }
 
   size_t setting_at(uint64_t c, size_t n = SIZE_MAX) const {
@@ -1082,8 +1163,7 @@ class CoalRef {
     if (m < w.lo || m > d) return false;
     least_early[kind] = std::min(least_early[kind], (int64_t)(m - w.lo));
     least_late[kind] = std::min(least_late[kind], (int64_t)(d - m));
-    uint64_t wait = m > w.from && port_wait ? port_wait(w.from, m) : 0;
-    if (m > w.base + wait) stamp_grants++;
+    if (m > w.base + allowance(w, m)) stamp_grants++;
     return true;
   }
 
@@ -1152,10 +1232,13 @@ class CoalRef {
   //
   // Messages leave in order, so an owed message must in effect go out by
   // the earliest deadline of itself and every message owed after it, and
-  // we compare these suffix minima. Deadlines of windows that opened by t0
-  // all move on by the same port wait, so each is an offset from t0 plus
-  // that wait. A mask keeps only the oldest late messages, for which the
-  // suffix minimum no longer holds, so those are also compared one by one.
+  // we compare these suffix minima. Every window counts each kind of event
+  // from its own start, so from t0 the deadlines of windows that have
+  // started all move on by the same events, and each is an offset from t0
+  // plus those. A part that starts after t0, or ends after it, leaves the
+  // offset within a range (span). A mask keeps only the oldest late
+  // messages, for which the suffix minimum no longer holds, so those are
+  // also compared one by one.
   // A release can be passed, so a state that owes one is compared one by
   // one throughout. A timer message whose settings are not yet fixed must be
   // the same in both states, and it is left out of the minima because a
@@ -1185,24 +1268,61 @@ class CoalRef {
       int64_t lower, upper;
       if (s.owed[i].kind == TIMER && !s.owed[i].settings) {
         lower = upper = INT64_MAX;
-      } else if (w.from <= t0) {
-        lower = upper = (int64_t)(w.base + waited(w, t0)) - (int64_t)t0;
       } else {
-        upper = (int64_t)w.base - (int64_t)t0;
-        lower = upper - (int64_t)(w.from - t0);
+        Span range = span(w, t0);
+        lower = (int64_t)w.base + range.lo - (int64_t)t0;
+        upper = (int64_t)w.base + range.hi - (int64_t)t0;
       }
       out.least[i] = std::min(out.least[i + 1], lower);
       out.most[i] = std::min(out.most[i + 1], upper);
     }
     return out;
   }
-  uint64_t waited(const Window& w, uint64_t t0) const { return t0 > w.from && port_wait ? port_wait(w.from, t0) : 0; }
+  // Allowance of w beyond the events that every window counts from t0 on.
+  // A part still open at t0 leaves it unbounded above. One that starts
+  // after t0 lowers it by its events from t0 to its start, which for busy
+  // cycles are at most one a cycle and for other events are not bounded.
+  struct Span {
+    int64_t lo, hi;
+  };
+  static constexpr int64_t FAR = INT64_MAX / 8;
+  Span span(const Window& w, uint64_t t0) const {
+    Span out{0, 0};
+    for (const Part& p : parts(w)) {
+      if (p.to <= p.from) continue;
+      int64_t known = (int64_t)events(p.kind, p.from, std::min(t0, p.to));
+      if (p.to != UINT64_MAX && p.to > t0) {
+        out.lo += known;
+        out.hi = FAR;
+      } else if (p.from <= t0) {
+        out.lo += known;
+        out.hi += known;
+      } else {
+        out.lo -= p.kind == BUSY ? (int64_t)(p.from - t0) : FAR;
+      }
+    }
+    out.lo = std::max(out.lo, -FAR);
+    out.hi = std::min(out.hi, FAR);
+    return out;
+  }
+  // Every part of x takes in the same part of y, so the allowance of x is
+  // never the smaller one
+  bool takes_in(const Window& x, const Window& y) const {
+    std::array<Part, 4> a = parts(x), b = parts(y);
+    for (size_t k = 0; k < a.size(); k++)
+      if (b[k].to > b[k].from && (a[k].from > b[k].from || a[k].to < b[k].to)) return false;
+    return true;
+  }
+  bool later_deadline(const Window& x, const Window& y, uint64_t t0) const {
+    if (x.base >= y.base && takes_in(x, y)) return true;
+    return (int64_t)x.base + span(x, t0).lo >= (int64_t)y.base + span(y, t0).hi;
+  }
   bool covers(const Owed& a, const Owed& b, const Window& x, const Window& y, uint64_t t0, bool deadline) const {
     if (a == b) return true;
     if (a.late != b.late || a.kind == RELEASE || b.kind == RELEASE) return false;
     if ((a.kind == TIMER && !a.settings) || (b.kind == TIMER && !b.settings)) return false;
     if (x.lo > std::max(y.lo, t0) || std::max(x.from, t0) > std::max(y.from, t0)) return false;
-    return !deadline || x.base + waited(x, t0) >= y.base + waited(y, t0);
+    return !deadline || later_deadline(x, y, t0);
   }
   bool covers(const State& a, const Summary& sa, const State& b, const Summary& sb, uint64_t t0) const {
     if (a.count != b.count || a.first_lo != b.first_lo || a.first_hi != b.first_hi || a.pending != b.pending ||
@@ -1261,9 +1381,9 @@ class CoalRef {
     } else {
       Owed o = s.owed.empty() ? Owed{TIMER, s.first_lo, s.first_hi} : s.owed.front();
       Window w = window(o);
-      uint64_t wait = m > w.from && port_wait ? port_wait(w.from, m) : 0;
+      uint64_t wait = allowance(w, m);
       std::snprintf(why, sizeof why,
-                    "vector %u message @%llu for CQEs from @%llu (%s), expected from @%llu to @%llu (port wait %llu)",
+                    "vector %u message @%llu for CQEs from @%llu (%s), expected from @%llu to @%llu (allowance %llu)",
                     v, (unsigned long long)m, (unsigned long long)o.first_hi, kind_name(o), (unsigned long long)w.lo,
                     (unsigned long long)deadline(w, m), (unsigned long long)wait);
     }

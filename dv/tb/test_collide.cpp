@@ -429,11 +429,11 @@ TB_TEST(collide_coal_settings) {
     if (v == 1) msgs->push_back(aw);
   };
 
-  // TIME written 0 closes the open timer within 260 cycles
+  // TIME written 0 closes the open timer within 132 cycles
   if (!co_await open_timer(env, msgs, 2)) co_return;
   uint64_t pushed = env.now;
   co_await env.apb.write(F_COAL, 7);
-  co_await one_message(env, msgs, "TIME written 0", pushed, 262);
+  co_await one_message(env, msgs, "TIME written 0", pushed, 134);
 
   // VEC_CD set, or THR lowered below the count. The timer stays open and
   // the next CQE fires for all of them.
@@ -458,7 +458,7 @@ TB_TEST(collide_coal_settings) {
   co_await env.apb.write(F_COAL, 7 | 4u << 8);
   pushed = env.now;
   co_await env.apb.write(F_COAL_TICK, 100);
-  co_await one_message(env, msgs, "COAL_TICK shortened", pushed, 4 * 100 + 130 + 16);
+  co_await one_message(env, msgs, "COAL_TICK shortened", pushed, 4 * 100 + 139 + 16);
 
   co_await env.apb.write(F_COAL, 0);
   co_await env.apb.write(F_COAL_TICK, 48000);

@@ -35,11 +35,11 @@ static void check_coalescing(IrqLog& log, unsigned v, const CoalCfg& cfg, const 
   bool no_delay = v == 0 || (v < 32 && ((cfg.disabled >> v) & 1)) || cfg.time == 0;
   auto timer = [&] {
     want.push_back({first + (uint64_t)(cfg.time - 1) * cfg.tick + 1 - slack,
-                    first + (uint64_t)cfg.time * cfg.tick + 130 + slack});
+                    first + (uint64_t)cfg.time * cfg.tick + 139 + slack});
     count = 0;
   };
   for (uint64_t t : log.cqe[v]) {
-    if (count && t > first + (uint64_t)cfg.time * cfg.tick + 130) timer();
+    if (count && t > first + (uint64_t)cfg.time * cfg.tick + 139) timer();
     if (no_delay) {
       want.push_back({t + 1, t + at_once});
       continue;
@@ -613,7 +613,7 @@ static Task<> mask_at_random(Env& env, std::shared_ptr<MaskRun> run, std::vector
 // message may still be held reads either value. A timer open at the unmask
 // is not closed by the release and must still send its own message. The
 // specification gives no latest cycle for a release, so the model holds it
-// to 130 cycles after U plus port wait.
+// to 139 cycles after U plus the same allowance as a coalesced message.
 TB_TEST(coal_mask_random) {
   env.host.lat_min = urand(20, 200);
   env.host.lat_max = env.host.lat_min + urand(0, 400);

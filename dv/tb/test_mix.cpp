@@ -8,6 +8,8 @@ namespace {
 // A CQE and the message that covers it can meet in tn_hif in either order,
 // so bus cycles are only known to this window
 constexpr uint64_t BUS_WINDOW = 1000;
+// Latest coalesced message past TIME * COAL_TICK with nothing in its way
+constexpr uint64_t MESSAGE_LATE = 139;
 // Longest wait of a message for the host write port under back-pressure
 constexpr uint64_t PORT_SLACK = 20000;
 // A buffer error whose candidates never all complete is reported after this
@@ -127,7 +129,7 @@ class Mix {
     for (unsigned v = 0; v < NUM_QUEUES; v++) {
       Vector& x = vec[v];
       if (x.since.empty() || !x.deliverable) continue;
-      uint64_t due = x.since.front() + (coalesces(v) ? (uint64_t)coal.time * coal.tick + 130 : 0);
+      uint64_t due = x.since.front() + (coalesces(v) ? (uint64_t)coal.time * coal.tick + MESSAGE_LATE : 0);
       if (coalesces(v) && x.since.size() > coal.thr) due = std::min(due, x.since[coal.thr]);
       due = std::max({due, x.deliverable_from, settle_until}) + PORT_SLACK;
       if (now > due) {
@@ -145,7 +147,7 @@ class Mix {
       x.since.push_back(aw);
       // The held message covers this CQE, and its own timer may still fire
       if (x.blocked_at + BUS_WINDOW >= aw && coalesces(env.cq[q].vector))
-        x.spare_until = aw + (uint64_t)coal.time * coal.tick + 130 + PORT_SLACK;
+        x.spare_until = aw + (uint64_t)coal.time * coal.tick + MESSAGE_LATE + PORT_SLACK;
     }
     check_candidate(c);
   }
@@ -159,7 +161,7 @@ class Mix {
       uint64_t first = x.cqes.front();
       // CQEs that came while the vector was held count towards the open
       // timer though a released message covered them on the bus
-      uint64_t span = (uint64_t)coal.time * coal.tick + 130 + BUS_WINDOW;
+      uint64_t span = (uint64_t)coal.time * coal.tick + MESSAGE_LATE + BUS_WINDOW;
       bool clean = settle_until != UINT64_MAX && first > settle_until + span && x.blocked_at + span < first;
       if (clean && x.cqes.size() <= coal.thr) {
         lower_checked++;
@@ -173,7 +175,7 @@ class Mix {
     // A CQE just ahead of the message on the bus may have opened the next
     // timer inside tn_irq, which then sends a message of its own
     if (coalesces(v) && !x.cqes.empty() && x.cqes.back() + BUS_WINDOW >= aw)
-      x.spare_until = aw + (uint64_t)coal.time * coal.tick + 130 + PORT_SLACK;
+      x.spare_until = aw + (uint64_t)coal.time * coal.tick + MESSAGE_LATE + PORT_SLACK;
     x.last_msg = aw;
     x.since.clear();
   }
@@ -325,7 +327,7 @@ class Mix {
       env.submit(0, c);
       co_await env.wait_done(c);
       // A timer opened under the old setting may end under either one
-      loose_until = env.now + (uint64_t)coal.time * coal.tick + 130 + BUS_WINDOW + PORT_SLACK;
+      loose_until = env.now + (uint64_t)coal.time * coal.tick + MESSAGE_LATE + BUS_WINDOW + PORT_SLACK;
       coal = next;
       settle_until = env.now + BUS_WINDOW;
       note("Set Features from @%llu: coalescing THR %u TIME %u", (unsigned long long)c->submitted, coal.thr, coal.time);
@@ -479,7 +481,7 @@ class Mix {
 
   // Every CQE has been covered by a message once the timers had time to end
   Task<> final_messages() {
-    co_await cycles((uint64_t)coal.time * coal.tick + 130 + PORT_SLACK);
+    co_await cycles((uint64_t)coal.time * coal.tick + MESSAGE_LATE + PORT_SLACK);
     for (unsigned v = 0; v < NUM_QUEUES; v++) {
       TB_CHECK(env.msix_pending_cqe[v] == 0, "vector %u has %llu CQEs with no message after them", v,
                (unsigned long long)env.msix_pending_cqe[v]);

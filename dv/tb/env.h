@@ -356,7 +356,6 @@ class Env {
     };
     ref.coal.port_wait = [this](uint64_t from, uint64_t to) { return port_busy(from, to); };
     ref.coal.port_events = [this](uint64_t from, uint64_t to) { return between(port_events_, from, to); };
-    ref.coal.sq_events = [this](uint64_t from, uint64_t to) { return between(sq_events_, from, to); };
     bar.on_read_accept = [this](const RegOp& op) {
       if (op.addr >= 0x2000 && op.addr < 0x2000 + 16 * NUM_QUEUES && (op.addr & 15) < 12) port_events_.push_back(now);
     };
@@ -2373,7 +2372,7 @@ class Env {
   std::vector<uint64_t> busy_sum_{0};
 
   // Port events that may hold a coalesced message back, in cycle order
-  std::vector<uint64_t> port_events_, sq_events_;
+  std::vector<uint64_t> port_events_;
   // SQE reads of each SQ in AR order, by AR number, and whether their data is in
   std::deque<std::pair<uint64_t, bool>> sqe_reads_[NUM_QUEUES];
   std::map<uint64_t, unsigned> sqe_read_sq_;
@@ -2384,7 +2383,6 @@ class Env {
   }
   void sq_event() {
     port_events_.push_back(now);
-    sq_events_.push_back(now);
   }
   // A fetch-done comes after the last beat of its read and in AR order
   // within the SQ, so one that completes early waits for the older ones

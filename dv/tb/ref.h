@@ -549,10 +549,11 @@ constexpr uint64_t COAL_LOOKBACK = 32;
 // before the window opens, which takes in at least one period.
 constexpr uint64_t COAL_BLOCKED_PERIOD = 128;
 constexpr uint64_t COAL_BLOCKED_LOOKBACK = 160;
-// SQ table operations delay the start of a timer only while its first
-// CQE's vector waits to reach tn_irq, which we take to end within this many
-// cycles of the CQE's AW handshake
-constexpr uint64_t COAL_ARRIVAL = 64;
+// Events hold a timer back near its end, and near its first CQE while that
+// CQE's vector waits to reach tn_irq behind SQ table operations and stalls
+// of the event slot. We take that wait to end within this many cycles of
+// the CQE's AW handshake.
+constexpr uint64_t COAL_ARRIVAL = 256;
 // A timer can fire up to 512 ticks late with a very small COAL_TICK and a
 // stalled host, because the stamps are 9 bits. We grant it once the
 // allowance reaches half the stamp range.
@@ -624,7 +625,7 @@ class CoalRef {
   struct Window {
     uint64_t lo, base, from;
     bool timer;
-    uint64_t sq_from = 0, sq_to = 0;  // SQ operations that may hold the timer back
+    uint64_t arrive_from = 0, arrive_to = 0;  // events that may hold the timer's start back
   };
 
   Vec vec[NUM_QUEUES];
@@ -632,9 +633,8 @@ class CoalRef {
   bool resetting = false;
   // Busy cycles of the host write port in [from, to)
   std::function<uint64_t(uint64_t from, uint64_t to)> port_wait;
-  // Port events in [from, to) that hold a message back, and the SQ
-  // doorbells and SQE operations among them
-  std::function<uint64_t(uint64_t from, uint64_t to)> port_events, sq_events;
+  // Port events in [from, to) that may hold a message back
+  std::function<uint64_t(uint64_t from, uint64_t to)> port_events;
   // Whether AWREADY was high in every cycle from one to the other
   std::function<bool(uint64_t from, uint64_t to)> ready_through;
   // No message or overdue check still to come names a cycle before this
@@ -988,16 +988,18 @@ class CoalRef {
 
   // Every window counts the same kinds of events, each over its own part
   // [from, to) of the cycles before until
-  enum EventKind : uint8_t { BUSY, PORT, HIDDEN, SQ_OPS };
+  enum EventKind : uint8_t { BUSY, PORT, HIDDEN };
   struct Part {
     EventKind kind;
     uint64_t from, to;
   };
-  std::array<Part, 4> parts(const Window& w) const {
+  std::array<Part, 6> parts(const Window& w) const {
     return {{{BUSY, w.from, UINT64_MAX},
              {PORT, before(w.from, COAL_LOOKBACK), UINT64_MAX},
              {HIDDEN, before(w.from, COAL_BLOCKED_LOOKBACK), UINT64_MAX},
-             {SQ_OPS, w.sq_from, w.sq_to}}};
+             {BUSY, w.arrive_from, w.arrive_to},
+             {PORT, w.arrive_from, w.arrive_to},
+             {HIDDEN, before(w.arrive_from, COAL_BLOCKED_LOOKBACK), w.arrive_to}}};
   }
   uint64_t events(EventKind kind, uint64_t from, uint64_t to) const {
     if (to <= from) return 0;
@@ -1006,8 +1008,6 @@ class CoalRef {
         return port_wait ? port_wait(from, to) : 0;
       case PORT:
         return port_events ? port_events(from, to) : 0;
-      case SQ_OPS:
-        return sq_events ? sq_events(from, to) : 0;
       default:
         return std::lower_bound(hidden_.begin(), hidden_.end(), to) -
                std::lower_bound(hidden_.begin(), hidden_.end(), from);
@@ -1308,7 +1308,7 @@ class CoalRef {
   // Every part of x takes in the same part of y, so the allowance of x is
   // never the smaller one
   bool takes_in(const Window& x, const Window& y) const {
-    std::array<Part, 4> a = parts(x), b = parts(y);
+    std::array<Part, 6> a = parts(x), b = parts(y);
     for (size_t k = 0; k < a.size(); k++)
       if (b[k].to > b[k].from && (a[k].from > b[k].from || a[k].to < b[k].to)) return false;
     return true;

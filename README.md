@@ -313,12 +313,12 @@ which also has SGL.
 | hold slack, slow corner, ideal clock | +41.2 ps | | `synth` |
 | control outputs unknown after reset from X | 0 of 200 cycles, and 0 of 15,981 flops with reset and clock-gate enables unknown | 0 | `synth` (gl_reset_check) |
 | gate-level Write and Read with PRPs and with SGLs | pass, 1,456 cycles, from flops without reset at 0 and at 1 | pass | `gl_test` |
-| unit and top-level runs | 197 and 618 passed, 14 listed as known issues | | `test` |
+| unit and top-level runs | 197 and 619 passed, 13 listed as known issues | | `test` |
 | 512-byte random reads, 64 queues, under round robin and under weighted round robin (SQ q in class (q - 1) % 4) | 38.2 and 38.4 cycles per command | 40 | `test` (perf_rand_512, perf_wrr_rand_512) |
 | weighted round robin shares, one SQ per class, weights giving 0.50, 0.25 and 0.25 | 0.502, 0.249 and 0.249, host paced and with 1,007 commands in flight | | `test` (wrr_class_shares) |
 | RTL line and branch coverage, cover points | 98.9%, 98.4%, 59 of 59 | 90% of lines and branches, all | `coverage` |
 | SymbiYosys tasks, mutants | 30 of 30 pass, with `arb_hold` (the class hold of tn_arb ends within the reply wait plus 2 cycles, proved for every depth with replies within 8 cycles) and its cover new, 37 of 37 (32 killed, 5 proved), none waived | | `formal`, `mutants` |
-| clean `.ci/run` (fresh clone, `JOBS` 8, empty HOME, `CI=true`) | 29 min 28 s wall, 166.3 CPU minutes (9,739 s user, 238 s system) | aim of 100 CPU minutes, missed | `bash .ci/run` |
+| clean `.ci/run` (fresh clone, `JOBS` 8, empty HOME, `CI=true`) | 24 min 8 s wall, 135.5 CPU minutes (7,929 s user, 203 s system) | aim of 100 CPU minutes, missed | `bash .ci/run` |
 
 The units and parts whose RTL changed since release 1.0 were laid out
 again, with setup and hold slack from the routed parasitics at each corner.
@@ -383,12 +383,12 @@ emitter with the walker), which is not done. So no release is named after
 | The arbitration rule of the interface specification (Ordering, Command arbitration) gives no latency for its exceptions. tn_arb chooses the class a cycle ahead, so in the cycle an SQ of a higher class comes back (a tag freed, a CQ released), a lower class can still be picked. | The assertions and the `hold_` tests allow for it by looking one or two cycles back. Found by reading the RTL. The specification has not been given a figure. |
 | The reset-matrix queue-delete tests (`reset_matrix_qdelete_*`) never issue a CQE of the deleted SQ after the OUTSTANDING read that returned 0, so their order check judges nothing. | `collide_delete_outstanding` does on every seed (6 to 8 CQEs judged per run), and its last CQE came at the fourth AW handshake after the read, the bound itself. |
 | The unit testbenches of tn_arb, tn_dma, tn_irq and tn_sqf, and the new unit tests of tn_hif, were written together with this release's fixes of those units, after reading their RTL. | The top-level tests at the limits, of faults in combination, of the port rules and of MSI-X against resets were written from the interface specification alone, without reading the RTL. review_desc_waits_rsp and be_desc_over_tags came from a read of the RTL. |
-| The coalescing model's state set per vector is bounded in practice, not by construction. | While the host write port is busy in every cycle no deadline passes. A state is dropped when another one covers it (Top-level testbench, Coalescing model), but states that owe different numbers of messages are never merged, and deadlines that differ by a few cycles in opposite directions keep many states apart. `mix_random` seed 2146 (COAL.TIME 1, COAL_TICK 1,000) and `mix_random_x3` seed 2153 (TIME 1, COAL_TICK 4,000), which are not in the suite, still stop with "vector 1 has more than 4096 states", and so do `mix_random_x3` seeds 5090 and 5100 (vector 2) of a later sweep. Their states owe anything from no message to 25 after a busy stretch of tens of thousands of cycles. The other 21 of the 23 sweep runs that stopped there no longer do, and 15 of them are in the suite (`mix_random` seeds 2018, 2088, 2105, 2109, 2119, 2131, 2134, 2139, 2153 and 2160, and `mix_random_x3` seeds 2000, 2018, 2023, 2134 and 2166). All 15 pass. The largest set in the suite (`make test`) is 2,797, in `mix_random_x3` seed 2000. |
+| The coalescing model's state set per vector is bounded in practice, not by construction. | While the host write port is busy in every cycle no deadline passes. A state is dropped when another one covers it (Top-level testbench, Coalescing model), but states that owe different numbers of messages are never merged, and deadlines that differ by a few cycles in opposite directions keep many states apart. `mix_random` seed 2146 (COAL.TIME 1, COAL_TICK 1,000) and `mix_random_x3` seed 2153 (TIME 1, COAL_TICK 4,000), which are not in the suite, still stop with "vector 1 has more than 4096 states", and so do `mix_random_x3` seeds 5090 and 5100 (vector 2) of a later sweep. Their states owe anything from no message to 25 after a busy stretch of tens of thousands of cycles. The other 21 of the 23 sweep runs that stopped there no longer do, and 15 of them are in the suite (`mix_random` seeds 2018, 2088, 2105, 2109, 2119, 2131, 2134, 2139, 2153 and 2160, and `mix_random_x3` seeds 2000, 2018, 2023, 2134 and 2166). All 15 pass. The largest set in the suite (`make test`) is 69, in `coal_mask_random` seed 1. |
 | The coalescing model may miss a lost MSI-X message while the host write port stays busy. | A deadline moves on by every busy cycle, so an owed message is not overdue while the port stays busy, and the vector's later messages can take its place in order until the end of the run or a reset clears what is owed. A probe that hid one message from the model, in a copy that is not committed, failed `coal_threshold_time` and `coal_exact_random` seed 1, `mix_random` seeds 7 and 2153 and `mix_random_x3` seed 1018. It passed in `mix_random_x3` seed 2000, where hidden messages 100 to 300 included one of the admin vector, which never coalesces, and that run ends with `rst_ni`. It also passed in `mix_random` seed 7 with message 100 hidden, a coalesced message that may have been explained by another split of its CQEs. The model before the current merge also misses message 100 of `mix_random` seed 7 and messages 100 and 200 of `mix_random_x3` seed 2000, where it then stops at the state limit in the same cycle as without the probe. |
 | The specification bounds the host write queue at four writes but does not give its admission rule, and with AWREADY held the queue was seen to take fewer (a third CQE is refused behind two CQEs, a CQE behind two data bursts). | No test can build a full queue from the ports, so `msix_mask_withdraw` builds the wait for the host write queue from two queued releases, which the specification's limit of two waiting messages covers. |
 | `errmix_stray_ar_held` cannot tell from the ports whether a stray R beat met a read that the block had granted and not yet shown on AR. | Grants are not seen at the ports. Its figure `ahead_of_ar` counts the strays whose ID came out on AR before AR next went idle, an upper bound on those meetings (6, 6 and 5 of 32 strays on suite seeds 1, 2 and 3 in `test`). `stray_before_ar` and the unit test `hif/ar_stray` make the meeting on purpose with the read whose AR is presented. |
 | In retention, tn_top allows tn_irq to stay busy once an MSI-X pin has moved, because tn_irq counts the move as work until the wake, so a tn_irq busy left high by a fault after such a move is not caught. | The other units must be idle and not busy in every retention cycle (UnitsIdleInRetention, UnitsNotBusyInRetention). |
-| A clean `.ci/run` takes 166.3 CPU minutes, above the aim of 100 (`bash .ci/run`, After release 1.0). The release 1.0 run took 104.0. | Two attempts cut repeated builds (one compiler cache for the run, mutant copies verilated as `rtl/` so that unchanged model files keep their objects) and brought it down from 151 to 104, before the SGL tests and the restored sweep seeds added to it again. Most of what is left is the top-level runs in the coverage build, where the Abort checker walks all 1,024 tags several times a cycle. Computing its sums only when a hit or an arming needs them is the next step, after which its formal tasks must be run again. On a 2-core machine its CPU alone needs at least 83 minutes of wall time, inside the CI limit of two hours. |
+| A clean `.ci/run` takes 135.5 CPU minutes, above the aim of 100 (`bash .ci/run`, After release 1.0). The release 1.0 run took 104.0. | Two attempts cut repeated builds (one compiler cache for the run, mutant copies verilated as `rtl/` so that unchanged model files keep their objects) and brought it down from 151 to 104, before the SGL tests and the restored sweep seeds added to it again. Most of what is left is the top-level runs in the coverage build, where the Abort checker walks all 1,024 tags several times a cycle. Computing its sums only when a hit or an arming needs them is the next step, after which its formal tasks must be run again. On a 2-core machine its CPU alone needs at least 83 minutes of wall time, inside the CI limit of two hours. |
 | An SQ made through the queue table while its CQ does not exist is fetched when rung, and those commands never complete, even once the CQ is made. The SQ is not fetched again until a controller reset. Commands in flight when firmware deletes their CQ are stranded the same way, and an SQ made with a CQID above 128 and then rung stops on the tn_cq assertion ParkCqInRange. | The interface specification lets a CFG write make an SQ whatever its CQID, and says neither whether such an SQ is fetched nor what becomes of completions whose CQ was deleted. `qtab_cfg_create` fails on the first case at every suite seed. The other two were seen in runs outside the suite (seed 1), because the specification gives them no outcome to check. |
 | A controller reset or FLR that stops dispatch while the last chunk of an SGL read is part way in makes tn_cmd ask tn_cq twice for that command's completion (Design review, PR-3). `sgl_reset_last_chunk` and `mix_random` seeds 3009 and 3021 fail on the tag-life assertion CplTagOut and are listed. A sweep of seeds 5000 to 5149 outside the suite found six more runs that fail on CplTagOut within 740 cycles of an FLR or CC.EN clear with SGL commands drawn (`mix_random` 5046 and 5090, `mix_random_x3` 5030, 5055, 5124 and 5142). | The closed chunk counts as dispatched, so its drop finishes the command, and the trimming STOP after the drain finishes it again. The second request comes during the reset. In the mutant flow's build of the unchanged RTL, which binds no formal checkers, those six runs pass every host-side check, so there the second request did not reach the host as a second CQE, but that was not traced in general. A bad record that cuts the last chunk of an SGL command looks open to the same race without a reset (found by reasoning). PRP commands never close a chunk. The fix is not made. |
 | The buffer write error check of the soak tests counts writes that complete with Internal Error after an abrupt shutdown as hits of its own fault, and then fails with "buffer write error failed N commands, expected one" (`mix_random` seed 5141 and `mix_random_x3` seeds 5045, 5117 and 5141 of a sweep outside the suite, 345 to 1,050 cycles after an abrupt shutdown that came while a buffer write error was open). | A testbench fault, not fixed. The specification gives Internal Error to commands whose host reads an abrupt shutdown stops, and in seed 5141 the seven extra commands were such writes, 203 to 548 cycles after the shutdown (seen with print lines in a copy of the testbench). The other three seeds were not traced. All four fail the same way on the RTL before the admin waiting gate. |

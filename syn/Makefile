@@ -48,7 +48,7 @@ sta:
 # The whole block is several times the 40,000 cells that the flow routes in
 # about an hour, so each unit is laid out alone from the same configuration
 # and SDC. Paths between units are timed by synth.
-UNITS ?= regs ctl pwr qtab arb sqf $(CMD_PARTS) $(PRP_PARTS) $(DMA_PARTS) $(HIF_PARTS) cq irq
+UNITS ?= top_core regs ctl pwr qtab arb sqf $(CMD_PARTS) $(PRP_PARTS) $(DMA_PARTS) $(HIF_PARTS) cq irq
 
 # tn_qtab keeps 58,000 cells at full size, most of them per-queue state, and
 # tn_cmd 71,000, most of them in the per-tag and per-queue state around its
@@ -72,6 +72,11 @@ CUT_prp = $(PRP_CUT)
 CUT_hif = $(HIF_CUT)
 CUT_dma = $(DMA_CUT)
 
+# The logic of tn_top itself, its reset synchronizer and the wake and idle
+# terms between the units, is laid out as top_core, tn_top with every unit
+# cut.
+CUT_top = regs ctl pwr qtab arb sqf cmd prp dma hif cq irq
+
 # The read buffer of tn_dma sits inside tn_hif_rd and holds 40 of the 55
 # register files of tn_hif, so it is cut from there.
 INSTANCE_hif_rbuf = u_rd/g_buf[2].u_rbuf
@@ -88,11 +93,18 @@ DMA_PARTS = $(call parts_of,dma)
 layout_args = $(if $(findstring _,$(1)),TN_PART=$(1) TN_CUT="$(call cut_of,$(1))",TN_UNIT=$(1)) \
   $(if $(filter $(call unit_of,$(1)),$(SMALL_UNITS)),TN_SMALL=1)
 
-pnr: $(addprefix pnr-,$(UNITS))
-	cat $(addprefix $(BUILD)/pnr-,$(addsuffix .txt,$(UNITS)))
+# Every unit is laid out even after one fails, and pnr fails at the end if
+# any of them did.
+pnr:
+	failed=; for unit in $(UNITS); do \
+	  $(MAKE) -f $(SYN_DIR)/Makefile pnr-$$unit BUILD=$(BUILD) NUM_CORES=$(NUM_CORES) || failed="$$failed $$unit"; \
+	done; \
+	for unit in $(UNITS); do cat $(BUILD)/pnr-$$unit.txt 2>/dev/null || echo "tn_$$unit: no result"; done; \
+	if [ -n "$$failed" ]; then echo "failed layouts:$$failed"; exit 1; fi
 
 pnr-%:
 	mkdir -p $(BUILD)
+	rm -f $(BUILD)/pnr-$*.txt
 	$(ORFS) $(call layout_args,$*) finish
 	$(ORFS) $(call layout_args,$*) run RUN_SCRIPT=$(SYN_DIR)/pnr_corners.tcl RUN_LOG_NAME_STEM=7_corners > /dev/null
 	set -o pipefail; $(SYN_DIR)/pnr_summary.sh $* $(BUILD)/logs/asap7/tn_$*/base | tee $(BUILD)/pnr-$*.txt

@@ -22,10 +22,15 @@ TN_SMALL ?=
 # (u_rd/g_buf[2].u_rbuf).
 TN_PART ?=
 TN_CUT ?=
+# top_core is the logic of tn_top itself, read from the whole design with
+# every unit cut.
 ifneq ($(TN_PART),)
-  TN_UNIT := $(firstword $(subst _, ,$(TN_PART)))
-  PART_TOP = $(if $(filter %_core,$(TN_PART)),tn_$(TN_UNIT),tn_$(TN_PART))
+  PART_UNIT := $(firstword $(subst _, ,$(TN_PART)))
+  PART_TOP = $(if $(filter %_core,$(TN_PART)),tn_$(PART_UNIT),tn_$(TN_PART))
   export DESIGN_NICKNAME = tn_$(TN_PART)
+  ifneq ($(PART_UNIT),top)
+    TN_UNIT := $(PART_UNIT)
+  endif
 endif
 # hif_rbuf is the read buffer of tn_dma inside tn_hif_rd. Its instance sets
 # DEPTH to 64 reads of 16 beats, not the default of 64 beats, so the part
@@ -78,6 +83,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # die edge than 40% utilization gives its 8,800 cells.
 ifeq ($(TN_PART),cmd_dec)
   export CORE_UTILIZATION ?= 14
+endif
+# top_core is about 250 cells of glue between 800 pins, so its die is sized
+# for the pins.
+ifeq ($(TN_PART),top_core)
+  export CORE_UTILIZATION ?= 4
 endif
 # The read buffer part is 40 register files and little logic. At 40% the
 # channels between the tiles were too narrow for the buffers on the tile

@@ -48,7 +48,7 @@ sta:
 # The whole block is several times the 40,000 cells that the flow routes in
 # about an hour, so each unit is laid out alone from the same configuration
 # and SDC. Paths between units are timed by synth.
-UNITS ?= top_core regs ctl pwr qtab arb sqf $(CMD_PARTS) $(PRP_PARTS) $(DMA_PARTS) $(HIF_PARTS) cq irq
+UNITS ?= top_core regs ctl pwr qtab arb sqf $(CMD_PARTS) prp $(DMA_PARTS) $(HIF_PARTS) cq irq
 
 # tn_qtab keeps 58,000 cells at full size, most of them per-queue state, and
 # tn_cmd 71,000, most of them in the per-tag and per-queue state around its
@@ -57,18 +57,18 @@ UNITS ?= top_core regs ctl pwr qtab arb sqf $(CMD_PARTS) $(PRP_PARTS) $(DMA_PART
 SMALL_UNITS ?= qtab cmd
 
 # Even so, tn_cmd needs more memory and time than one layout may take beside
-# another, and so do tn_hif and tn_dma at about 52,000 cells each and tn_prp
-# at 42,500 with its SGL walker, so pnr lays them out in parts from the same
-# configuration and SDC. Every instance in a unit's cut list is laid out
-# alone (cmd_mbox is u_mbox, a tn_cmd_mbox), and the core part is the unit
-# without them. pnr-cmd, pnr-prp, pnr-hif and pnr-dma still lay out the
-# whole unit.
+# another, and so do tn_hif and tn_dma at about 52,000 cells each, so pnr
+# lays them out in parts from the same configuration and SDC. Every instance
+# in a unit's cut list is laid out alone (cmd_mbox is u_mbox, a
+# tn_cmd_mbox), and the core part is the unit without them. pnr-cmd, pnr-hif
+# and pnr-dma still lay out the whole unit.
+# tn_prp (45,000 cells with its SGL walker) is laid out whole. Cut at the
+# walker, paths that cross the cut and come back took the 620 ps port budget
+# at each crossing, and both parts failed setup on them.
 CMD_CUT ?= dec mbox prep
-PRP_CUT ?= sgl
 HIF_CUT ?= wr rbuf
 DMA_CUT ?= h2c c2h
 CUT_cmd = $(CMD_CUT)
-CUT_prp = $(PRP_CUT)
 CUT_hif = $(HIF_CUT)
 CUT_dma = $(DMA_CUT)
 
@@ -86,7 +86,6 @@ parts_of = $(addprefix $(1)_,$(CUT_$(1))) $(1)_core
 instance_of = $(or $(INSTANCE_$(1)),u_$(patsubst $(call unit_of,$(1))_%,%,$(1)))
 cut_of = $(foreach part,$(CUT_$(call unit_of,$(1))),$(call instance_of,$(call unit_of,$(1))_$(part)))
 CMD_PARTS = $(call parts_of,cmd)
-PRP_PARTS = $(call parts_of,prp)
 HIF_PARTS = $(call parts_of,hif)
 DMA_PARTS = $(call parts_of,dma)
 

@@ -323,10 +323,13 @@ which also has SGL.
 The units and parts whose RTL changed since release 1.0 were laid out
 again, with setup and hold slack from the routed parasitics at each corner.
 The rows of tn_regs, cmd_dec, cmd_prep and dma_core are in the SGL table
-above. tn_prp is past 40,000 cells with its SGL walker, so it is now laid
-out in two parts, the walker (`prp_sgl`) and the rest (`prp_core`), as
-Synthesis and layout describes under Layout after release 1.0. Neither
-part passes yet.
+above. tn_prp, at 45,000 cells with its SGL walker, is laid out whole. Cut
+at the walker, it failed setup in both parts on paths that cross the cut
+and come back (-7.2 and -86.4 ps), because each crossing took the 620 ps
+port budget. Whole, those paths lie inside one layout and it passes
+(Synthesis and layout, Layout after release 1.0). `top_core` lays out the
+logic of tn_top itself, its reset synchronizer and the wake and idle terms
+between the units, with every unit cut.
 
 | unit or part | cells | area (um2) | routed nets | DRC | setup WC, BC | hold WC, BC | make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -336,26 +339,23 @@ part passes yet.
 | tn_cmd part cmd_core (reduced sizes) | 28,503 | 5,085 | 29,005 | 0 | +38.2, +437.1 ps | +76.2, +4.4 ps | `pnr` (pnr-cmd_core) |
 | tn_dma part dma_h2c | 32,267 | 5,310 | 31,219 | 0 | +337.4, +574.3 ps | +75.9, +10.9 ps | `pnr` (pnr-dma_h2c) |
 | tn_dma part dma_c2h | 21,420 | 3,921 | 20,916 | 0 | +319.7, +573.4 ps | +90.2, +15.3 ps | `pnr` (pnr-dma_c2h) |
-| tn_prp part prp_core, best of two runs (missed) | 34,176 | 5,400 | 33,566 | 0 | -7.2, +429.8 ps | +76.4, +4.1 ps | `pnr` (pnr-prp_core) |
-| tn_prp part prp_sgl, one run (missed) | 12,824 | 2,697 | 12,612 | 0 | -86.4, +381.6 ps | +82.2, +18.1 ps | `pnr` (pnr-prp_sgl) |
+| tn_prp | 45,025 | 7,971 | 43,616 | 0 | +26.9, +483.6 ps | +73.6, +24.6 ps | `pnr` (pnr-prp) |
+| top_core (tn_top without its units) | 717 | 51 | 1,267 | 0 | +300.9, +567.7 ps | +60.4, +21.4 ps | `pnr` (pnr-top_core) |
 
-Both tn_prp misses are on paths through the cut. In `prp_core` the halt
-that the SGL emitter sends to the walker leaves the emitter's block count
-through 22 cells into an output of the part. A second run with a 20 ps
-setup repair margin came out at -13.2 ps. In `prp_sgl` the failing paths
-go from the read head input (`head_i`) to `busy_o` and `issue_hold_o`
-through about 20 cells, so both ends take the 620 ps port budget. A second
-`prp_sgl` run was not made. In the full design these are paths inside
-tn_prp, which `synth` times with no failing endpoint. The fix belongs in
-the RTL (a register on the halt and on the two outputs, or a cut that keeps the
-emitter with the walker), which is not done. So no release is named after
-1.0 yet.
+The layouts that run after tn_prp in `make pnr` were laid out again on
+this RTL, two at a time at 4 threads: tn_cq, tn_irq, hif_wr, dma_core and
+dma_c2h came out with the same figures as their rows above, to the last
+digit. hif_core was still routing when these figures were written (Synthesis
+and layout, Layout after release 1.0). hif_rbuf and dma_h2c were not laid
+out again after the last change; their RTL and the flow settings they read
+are unchanged since their rows. tn_regs, tn_ctl, tn_pwr, tn_qtab, tn_arb,
+tn_sqf and the four parts of tn_cmd were not laid out again here either,
+for the same reason.
 
-## Known issues
+## Known issues## Known issues
 
 | issue | reason |
 | --- | --- |
-| The tn_prp parts `prp_core` and `prp_sgl` do not pass `make pnr`: WC setup -7.2 ps (best of two runs) and -86.4 ps (one run) (`pnr`, pnr-prp_core and pnr-prp_sgl). | Both failing paths cross the cut between the SGL walker and the rest of tn_prp, where each end takes the 620 ps port budget (After release 1.0). They need a register in the RTL or another cut, which is not done. |
 | The gate-level top-level test (`make gl_test`) starts every flop without reset and every RAM macro at 0 (or 1), not unknown. | With those flops unknown, the synthesized cone of the DMA read planner's offset turns unknown at its first load although the RTL selects a known value. With the macros unknown, the load of the admin CQ reads an unwritten table entry, and the synthesized cone of the new phase bit, which the RTL sets to 1 whatever was read, turns unknown and reaches the CQE. The test passes from 0 and from 1 alike (Synthesis and layout, Gate-level top-level test). The reset from unknown state is checked by `gl_reset_check`. |
 | In tn_irq_coal and tn_cmd_mbox, control state is still computed from storage without a reset, behind a select. Some inputs of tn_sqf (the reserve reply of tn_qtab, the read beats of tn_hif, the tag releases of tn_cq) also come from storage without a reset in those units. | `gl_reset_check` finds every control output and every flop with reset known after reset on this release's netlist, but another synthesis may merge a select into the logic behind it. tn_sqf now resets every field of its own storage that reaches its control state (404 more reset flops). Synthesis and layout (Control state from unwritten storage) lists each case. |
 | A queued MSI-X message dropped because its vector was masked, followed by a CQE on the same vector after the unmask, can give one extra message for that vector. | The drop sets the PBA bit and the release after the unmask sends one message as well as the new CQE's. A message is never lost, and the host finds the CQ entries either way. |

@@ -345,13 +345,12 @@ between the units, with every unit cut.
 The layouts that run after tn_prp in `make pnr` were laid out again on
 this RTL, two at a time at 4 threads: tn_cq, tn_irq, hif_core, hif_wr,
 dma_core and dma_c2h came out with the same figures as their rows above, to
-the last digit (Synthesis and layout, Layout after release 1.0). hif_rbuf and dma_h2c were not laid
-out again after the last change; their RTL and the flow settings they read
-are unchanged since their rows. tn_regs, tn_ctl, tn_pwr, tn_qtab, tn_arb,
-tn_sqf and the four parts of tn_cmd were not laid out again here either,
-for the same reason.
+the last digit (Synthesis and layout, Layout after release 1.0). hif_rbuf,
+dma_h2c, tn_regs, tn_ctl, tn_pwr, tn_qtab, tn_arb, tn_sqf and the four
+parts of tn_cmd were not laid out again after the last change. Their RTL
+and the flow settings they read are unchanged since the runs in their rows.
 
-## Known issues## Known issues
+## Known issues
 
 | issue | reason |
 | --- | --- |

@@ -318,7 +318,7 @@ which also has SGL.
 | weighted round robin shares, one SQ per class, weights giving 0.50, 0.25 and 0.25 | 0.502, 0.249 and 0.249, host paced and with 1,007 commands in flight | | `test` (wrr_class_shares) |
 | RTL line and branch coverage, cover points | 98.9%, 98.4%, 59 of 59 | 90% of lines and branches, all | `coverage` |
 | SymbiYosys tasks, mutants | 30 of 30 pass, with `arb_hold` (the class hold of tn_arb ends within the reply wait plus 2 cycles, proved for every depth with replies within 8 cycles) and its cover new, 37 of 37 (32 killed, 5 proved), none waived | | `formal`, `mutants` |
-| clean `.ci/run` (fresh clone, `JOBS` 8, empty HOME, `CI=true`) | 24 min 8 s wall, 135.5 CPU minutes (7,929 s user, 203 s system) | aim of 100 CPU minutes, missed | `bash .ci/run` |
+| clean `.ci/run` (fresh clone, `JOBS` 8, empty HOME, `CI=true`), with nothing else running | 45 min 3 s wall, 260.2 CPU minutes (15,368 s user, 241 s system) | aim of 100 CPU minutes, missed | `bash .ci/run` |
 
 The units and parts whose RTL changed since release 1.0 were laid out
 again, with setup and hold slack from the routed parasitics at each corner.

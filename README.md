@@ -318,7 +318,7 @@ which also has SGL.
 | weighted round robin shares, one SQ per class, weights giving 0.50, 0.25 and 0.25 | 0.502, 0.249 and 0.249, host paced and with 1,007 commands in flight | | `test` (wrr_class_shares) |
 | RTL line and branch coverage, cover points | 98.9%, 98.4%, 59 of 59 | 90% of lines and branches, all | `coverage` |
 | SymbiYosys tasks, mutants | 30 of 30 pass, with `arb_hold` (the class hold of tn_arb ends within the reply wait plus 2 cycles, proved for every depth with replies within 8 cycles) and its cover new, 37 of 37 (32 killed, 5 proved), none waived | | `formal`, `mutants` |
-| clean `.ci/run` (fresh clone, `JOBS` 8, empty HOME, `CI=true`), with nothing else running | 45 min 3 s wall, 260.2 CPU minutes (15,368 s user, 241 s system) | aim of 100 CPU minutes, missed | `bash .ci/run` |
+| clean `.ci/run` (fresh clone, `JOBS` 8, empty HOME, `CI=true`) on an 8-core machine with nothing else running | 41 min 29 s wall, 241.2 CPU minutes (14,241 s user, 232 s system) | half an hour of wall time and the aim of 100 CPU minutes, both missed (Known issues) | `bash .ci/run` |
 
 The units and parts whose RTL changed since release 1.0 were laid out
 again, with setup and hold slack from the routed parasitics at each corner.
@@ -386,7 +386,7 @@ and the flow settings they read are unchanged since the runs in their rows.
 | The specification bounds the host write queue at four writes but does not give its admission rule, and with AWREADY held the queue was seen to take fewer (a third CQE is refused behind two CQEs, a CQE behind two data bursts). | No test can build a full queue from the ports, so `msix_mask_withdraw` builds the wait for the host write queue from two queued releases, which the specification's limit of two waiting messages covers. |
 | `errmix_stray_ar_held` cannot tell from the ports whether a stray R beat met a read that the block had granted and not yet shown on AR. | Grants are not seen at the ports. Its figure `ahead_of_ar` counts the strays whose ID came out on AR before AR next went idle, an upper bound on those meetings (6, 6 and 5 of 32 strays on suite seeds 1, 2 and 3 in `test`). `stray_before_ar` and the unit test `hif/ar_stray` make the meeting on purpose with the read whose AR is presented. |
 | In retention, tn_top allows tn_irq to stay busy once an MSI-X pin has moved, because tn_irq counts the move as work until the wake, so a tn_irq busy left high by a fault after such a move is not caught. | The other units must be idle and not busy in every retention cycle (UnitsIdleInRetention, UnitsNotBusyInRetention). |
-| A clean `.ci/run` takes 135.5 CPU minutes, above the aim of 100 (`bash .ci/run`, After release 1.0). The release 1.0 run took 104.0. | Two attempts cut repeated builds (one compiler cache for the run, mutant copies verilated as `rtl/` so that unchanged model files keep their objects) and brought it down from 151 to 104, before the SGL tests and the restored sweep seeds added to it again. Most of what is left is the top-level runs in the coverage build, where the Abort checker walks all 1,024 tags several times a cycle. Computing its sums only when a hit or an arming needs them is the next step, after which its formal tasks must be run again. On a 2-core machine its CPU alone needs at least 83 minutes of wall time, inside the CI limit of two hours. |
+| A clean `.ci/run` takes 41 min 29 s of wall time and 241.2 CPU minutes on an 8-core machine with nothing else running (`bash .ci/run`, After release 1.0). That misses the half hour at which the requirements aim CI and the aim of 100 CPU minutes. On a 2-core machine its CPU alone needs at least 121 minutes of wall time, past the CI limit of two hours. The release 1.0 run took 104.0 CPU minutes. | Two attempts cut repeated builds (one compiler cache for the run, mutant copies verilated as `rtl/` so that unchanged model files keep their objects) and brought it down from 151 to 104, before the SGL tests and the restored sweep seeds added to it again. In the run above the 632 top-level runs of the coverage build took 151 minutes between them (one thread each, eight at a time), the 30 formal tasks 44 CPU minutes and the 37 mutants 14 minutes. In the top-level runs the Abort checker walks all 1,024 tags several times a cycle. Computing its sums only when a hit or an arming needs them is the next step, after which its formal tasks must be run again. |
 | An SQ made through the queue table while its CQ does not exist is fetched when rung, and those commands never complete, even once the CQ is made. The SQ is not fetched again until a controller reset. Commands in flight when firmware deletes their CQ are stranded the same way, and an SQ made with a CQID above 128 and then rung stops on the tn_cq assertion ParkCqInRange. | The interface specification lets a CFG write make an SQ whatever its CQID, and says neither whether such an SQ is fetched nor what becomes of completions whose CQ was deleted. `qtab_cfg_create` fails on the first case at every suite seed. The other two were seen in runs outside the suite (seed 1), because the specification gives them no outcome to check. |
 | A controller reset or FLR that stops dispatch while the last chunk of an SGL read is part way in makes tn_cmd ask tn_cq twice for that command's completion (Design review, PR-3). `sgl_reset_last_chunk` and `mix_random` seeds 3009 and 3021 fail on the tag-life assertion CplTagOut and are listed. A sweep of seeds 5000 to 5149 outside the suite found six more runs that fail on CplTagOut within 740 cycles of an FLR or CC.EN clear with SGL commands drawn (`mix_random` 5046 and 5090, `mix_random_x3` 5030, 5055, 5124 and 5142). | The closed chunk counts as dispatched, so its drop finishes the command, and the trimming STOP after the drain finishes it again. The second request comes during the reset. In the mutant flow's build of the unchanged RTL, which binds no formal checkers, those six runs pass every host-side check, so there the second request did not reach the host as a second CQE, but that was not traced in general. A bad record that cuts the last chunk of an SGL command looks open to the same race without a reset (found by reasoning). PRP commands never close a chunk. The fix is not made. |
 | The buffer write error check of the soak tests counts writes that complete with Internal Error after an abrupt shutdown as hits of its own fault, and then fails with "buffer write error failed N commands, expected one" (`mix_random` seed 5141 and `mix_random_x3` seeds 5045, 5117 and 5141 of a sweep outside the suite, 345 to 1,050 cycles after an abrupt shutdown that came while a buffer write error was open). | A testbench fault, not fixed. The specification gives Internal Error to commands whose host reads an abrupt shutdown stops, and in seed 5141 the seven extra commands were such writes, 203 to 548 cycles after the shutdown (seen with print lines in a copy of the testbench). The other three seeds were not traced. All four fail the same way on the RTL before the admin waiting gate. |
